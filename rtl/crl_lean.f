@@ -1,0 +1,28 @@
+// Lean build. The top's parameters are set here with -G, so every tool that reads the list
+// (lint, synthesis, the simulator) builds the same slice.
+-GPREDICTOR_EN=0
+-GJOIN_EN=0
+-GFEEDBACK_EN=0
+crl_pkg.sv
+crl_ram_1p.sv
+crl_ram_1r1w.sv
+crl_wrr_arbiter.sv
+crl_ingress_wake.sv
+crl_ingress_write_queue.sv
+crl_ingress.sv
+crl_tag_array.sv
+crl_victim_select.sv
+crl_tag_outcome.sv
+crl_tag_match.sv
+crl_tag_pipe.sv
+crl_mshr_quota.sv
+crl_mshr_ar_queue.sv
+crl_fill_slots.sv
+crl_mshr_file.sv
+crl_bank.sv
+crl_data_banks.sv
+crl_wbb.sv
+crl_read_tracker.sv
+crl_responses.sv
+crl_regs.sv
+crl_llc_slice.sv

@@ -1,0 +1,326 @@
+// Shared types and constants of the Corrie-LLC slice
+package crl_pkg;
+
+  // Upstream and downstream buses
+  localparam int unsigned ADDR_W = 48;
+  localparam int unsigned DATA_W = 512;
+  localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned AXI_ID_W = 8;
+  localparam int unsigned MEM_ID_W = 6;
+  localparam int unsigned LEN_W = 8;
+  localparam int unsigned OFFSET_W = 6;
+  localparam int unsigned LINE_ADDR_W = ADDR_W - OFFSET_W;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  // Cache geometry
+  localparam int unsigned WAYS = 16;
+  localparam int unsigned WAY_W = 4;
+  localparam int unsigned BANKS = 4;
+  localparam int unsigned BANK_W = 2;
+  localparam int unsigned MAX_SETS = 2048;
+  localparam int unsigned MAX_SET_W = 11;
+  localparam int unsigned RRPV_W = 2;
+  localparam int unsigned OCC_W = 16;
+
+  // Requesters
+  localparam int unsigned PARTS = 16;
+  localparam int unsigned PART_W = 4;
+  localparam int unsigned CORES = 16;
+  localparam int unsigned CORE_W = 4;
+  localparam int unsigned SIG_W = 14;
+  localparam int unsigned LEVEL_W = 3;
+
+  // Tracking resources
+  localparam int unsigned MAX_MSHRS = 48;
+  localparam int unsigned MSHR_W = 6;
+  localparam int unsigned MSHR_TARGETS = 4;
+  localparam int unsigned TARGET_CNT_W = 3;
+  localparam int unsigned PREFETCH_MSHR_MAX = 12;
+  localparam int unsigned WBB_ENTRIES = 16;
+  localparam int unsigned WBB_W = 4;
+  localparam int unsigned WBB_PART_MAX = 12;
+  localparam int unsigned FILL_SLOTS = 4;
+  localparam int unsigned FILL_W = 2;
+  localparam int unsigned TABLE_ENTRIES = 32;
+  localparam int unsigned TABLE_W = 5;
+  localparam int unsigned TRACKERS = 128;
+  localparam int unsigned TRACKER_W = 7;
+  localparam int unsigned TRACKER_PART_MIN = 4;
+  localparam int unsigned BANK_QUEUE_DEPTH = 4;
+  localparam int unsigned WAIT_INDEX_W = 6;
+
+  typedef logic [LINE_ADDR_W-1:0] line_addr_t;
+  typedef logic [DATA_W-1:0] line_data_t;
+  typedef logic [STRB_W-1:0] line_strb_t;
+  typedef logic [AXI_ID_W-1:0] axi_id_t;
+  typedef logic [MAX_SET_W-1:0] set_t;
+  typedef logic [WAY_W-1:0] way_t;
+  typedef logic [WAYS-1:0] way_mask_t;
+  typedef logic [RRPV_W-1:0] rrpv_t;
+  typedef logic [PART_W-1:0] part_t;
+  typedef logic [CORE_W-1:0] core_t;
+  typedef logic [SIG_W-1:0] sig_t;
+  typedef logic [MSHR_W-1:0] mshr_idx_t;
+  typedef logic [WBB_W-1:0] wbb_idx_t;
+  typedef logic [FILL_W-1:0] fill_idx_t;
+  typedef logic [TABLE_W-1:0] table_idx_t;
+  typedef logic [TRACKER_W-1:0] tracker_idx_t;
+  typedef logic [OCC_W-1:0] occupancy_t;
+
+  // AxUSER layout, partition in the low bits
+  typedef struct packed {
+    logic  join_build;
+    logic  stash;
+    logic  prefetch;
+    sig_t  signature;
+    core_t core;
+    part_t part;
+  } axi_user_t;
+
+  localparam int unsigned USER_W = $bits(axi_user_t);
+
+  // Write data as held by the request table, MSHR targets and the WBB
+  typedef struct packed {
+    line_strb_t strb;
+    line_data_t data;
+  } write_line_t;
+
+  // Per-way state word of one set in the state RAM
+  typedef struct packed {
+    logic  reuse;
+    logic  dirty;
+    rrpv_t rrpv;
+  } way_state_t;
+
+  typedef way_state_t [WAYS-1:0] set_state_t;
+
+  // Ingress to tag pipeline
+  typedef enum logic [1:0] {
+    REQ_READ,
+    REQ_PREFETCH,
+    REQ_WRITE
+  } req_kind_e;
+
+  typedef struct packed {
+    table_idx_t   entry;
+    req_kind_e    kind;
+    logic         full_line;
+    logic         no_strobe;
+    logic         stash;
+    logic         join_build;
+    line_addr_t   line;
+    part_t        part;
+    core_t        core;
+    sig_t         signature;
+    tracker_idx_t tracker;
+  } issue_op_t;
+
+  typedef enum logic [2:0] {
+    WAIT_NONE,
+    WAIT_MSHR_ANY,
+    WAIT_MSHR_IDX,
+    WAIT_WBB_ANY,
+    WAIT_WBB_IDX,
+    WAIT_FILL_IDX,
+    WAIT_FILL_ANY,
+    WAIT_BANK
+  } wait_kind_e;
+
+  typedef struct packed {
+    table_idx_t              entry;
+    logic                    done;
+    wait_kind_e              wait_kind;
+    logic [WAIT_INDEX_W-1:0] wait_index;
+  } t3_result_t;
+
+  // Read tracker allocation at acceptance
+  typedef struct packed {
+    axi_id_t          id;
+    part_t            part;
+    logic             error;
+    logic [LEN_W-1:0] len;
+  } tracker_alloc_t;
+
+  // Read data returned to the response unit
+  typedef struct packed {
+    tracker_idx_t tracker;
+    logic         error;
+    line_data_t   data;
+  } read_data_t;
+
+  // Tag pipeline to MSHR file
+  typedef enum logic {
+    MSHR_ALLOC,
+    MSHR_MERGE
+  } mshr_cmd_e;
+
+  typedef struct packed {
+    mshr_cmd_e    cmd;
+    mshr_idx_t    index;
+    line_addr_t   line;
+    set_t         set;
+    way_t         way;
+    logic         no_allocate;
+    logic         prefetch;
+    logic         promote;
+    part_t        part;
+    core_t        core;
+    logic         read_target;
+    logic         write_target;
+    tracker_idx_t tracker;
+    write_line_t  wdata;
+  } mshr_cmd_t;
+
+  typedef struct packed {
+    logic                    valid;
+    line_addr_t              line;
+    way_t                    way;
+    logic                    no_allocate;
+    logic                    open;
+    logic                    has_read;
+    logic [TARGET_CNT_W-1:0] targets;
+    logic                    prefetch;
+    part_t                   part;
+    core_t                   core;
+  } mshr_status_t;
+
+  typedef struct packed {
+    logic       valid;
+    line_addr_t line;
+    way_t       way;
+    logic       no_allocate;
+  } fill_status_t;
+
+  // Internal invalidate after an error fill
+  typedef struct packed {
+    line_addr_t line;
+    set_t       set;
+    way_t       way;
+    fill_idx_t  slot;
+  } invalidate_req_t;
+
+  // Fill slot to data banks
+  typedef struct packed {
+    set_t       set;
+    way_t       way;
+    line_data_t data;
+  } fill_write_t;
+
+  // Tag pipeline to data banks; actions run in field order
+  typedef struct packed {
+    set_t         set;
+    way_t         way;
+    logic         victim_read;
+    wbb_idx_t     victim_entry;
+    logic         data_read;
+    tracker_idx_t tracker;
+    logic         data_write;
+    logic         full_line;
+    write_line_t  wdata;
+    logic         marker;
+    mshr_idx_t    marker_mshr;
+  } bank_req_t;
+
+  // Victim line from a bank to the WBB
+  typedef struct packed {
+    wbb_idx_t   entry;
+    line_data_t data;
+  } victim_data_t;
+
+  // Tag pipeline to WBB
+  typedef enum logic [1:0] {
+    WBB_NONE,
+    WBB_MERGE,
+    WBB_CANCEL,
+    WBB_READ
+  } wbb_action_e;
+
+  typedef struct packed {
+    logic         alloc;
+    logic         alloc_data;
+    line_addr_t   alloc_line;
+    part_t        alloc_part;
+    wbb_action_e  action;
+    wbb_idx_t     action_entry;
+    tracker_idx_t tracker;
+    write_line_t  wdata;
+  } wbb_cmd_t;
+
+  typedef enum logic [1:0] {
+    WBB_FREE,
+    WBB_RESERVED,
+    WBB_DATA,
+    WBB_SENT
+  } wbb_state_e;
+
+  typedef struct packed {
+    wbb_state_e state;
+    line_addr_t line;
+    logic       full;
+  } wbb_status_t;
+
+  // Error write-through from a fill slot to the WBB
+  typedef struct packed {
+    line_addr_t  line;
+    part_t       part;
+    write_line_t wdata;
+  } write_through_t;
+
+  // Statistics events from T3
+  typedef struct packed {
+    logic  valid;
+    part_t part;
+    logic  hit;
+    logic  miss;
+    logic  eviction;
+    logic  writeback;
+  } stat_event_t;
+
+  // Configuration from the register file
+  typedef struct packed {
+    logic [PARTS-1:0][WAYS-1:0]   way_mask;
+    logic [PARTS-1:0][OCC_W-1:0]  min_lines;
+    logic [PARTS-1:0][OCC_W-1:0]  max_lines;
+    logic [PARTS-1:0][MSHR_W-1:0] mshr_reserve;
+    logic [PARTS-1:0][3:0]        weight;
+    part_t                        stash_part;
+    logic                         join_enable;
+    part_t                        join_part;
+  } config_t;
+
+  function automatic logic [BANK_W-1:0] bank_of(input set_t set);
+    return set[BANK_W-1:0];
+  endfunction
+
+  // Response unit and data banks
+  localparam int unsigned BANK_WORD_W = MAX_SET_W - BANK_W + WAY_W;
+
+  typedef logic [TRACKERS-1:0] tracker_mask_t;
+  typedef logic [BANK_WORD_W-1:0] bank_word_t;
+
+  // Beat on its way to the upstream R channel
+  typedef struct packed {
+    tracker_idx_t tracker;
+    part_t        part;
+    axi_id_t      id;
+    logic [1:0]   resp;
+    logic         last;
+    line_data_t   data;
+  } r_beat_t;
+
+  // Bank request in the result stage, with the line read for it
+  typedef struct packed {
+    logic         victim;
+    wbb_idx_t     victim_entry;
+    logic         read;
+    tracker_idx_t tracker;
+    logic         marker;
+    mshr_idx_t    marker_mshr;
+    line_data_t   data;
+  } bank_result_t;
+
+endpackage
