@@ -1,0 +1,139 @@
+Ingress
+-------
+
+The ingress unit (``crl_ingress``) is where upstream requests enter the slice. It accepts AR and AW transfers into a shared 32-entry request table, keeps the write data of each entry in a small RAM, and hands one entry per granted cycle to the tag pipeline. An entry stays in the table until the tag pipeline reports a final outcome for it at T3. Until then it is either queued, in the pipeline or asleep after a replay, so the table is also where replayed requests wait.
+
+The unit is split into four modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - ``crl_ingress``
+     - Acceptance, request table, hazard check, issue and replay handling
+   * - ``crl_ingress_write_queue``
+     - Accepted writes in AW order, matched to W beats and answered on B
+   * - ``crl_ingress_wake``
+     - One capacity wake class (instantiated for MSHR_ANY and WBB_ANY)
+   * - ``crl_wrr_arbiter``
+     - Weighted round-robin over the 16 partitions
+
+Acceptance
+~~~~~~~~~~
+
+AR and AW share one acceptance slot per cycle. When both can be taken they alternate, and when only one can be taken it gets the slot, so a read held up by its own partition never blocks a write and the other way round. Nothing is accepted while reset is asserted or before the init walk has finished.
+
+A request is taken only if it fits:
+
+* A read needs ``i_tracker_part_ok`` for its partition (AxUSER[3:0]) and a request table entry for that partition.
+* A write needs a request table entry for its partition and room in the write queue (32 writes between AW acceptance and their B).
+* A burst with AxLEN other than zero takes no table entry. A read burst still takes a read tracker entry with the error flag set, and the response unit answers it with AxLEN+1 SLVERR beats. A write burst only needs room in the write queue. All its W beats are absorbed, and it gets one SLVERR B in its place among the writes.
+
+Every accepted read, including an error burst, drives ``o_tracker_alloc_valid`` with its ID, partition, error flag and AxLEN, and the entry keeps ``i_tracker_free_index`` as its tracker. Note that the ready outputs depend on the partition field of the presented request, so ARREADY and AWREADY are combinational from the address channel inputs.
+
+Request table
+~~~~~~~~~~~~~
+
+The table has 32 entries shared by the 16 partitions. A partition may take an entry if it holds none, or if the free entries outnumber the partitions that hold none. For example, with 20 entries free and 16 partitions empty, a partition that already holds an entry can take another, but with 16 free and 16 empty it must wait, because the 16 free entries are kept for the empty partitions. The counts are taken from registered state, so an entry freed in a cycle can be taken from the next cycle on.
+
+Each entry holds the issue fields of its request (``issue_op_t``) and the state bits below. Queues per partition are not stored as lists. Instead an age matrix records, for every pair of entries, which one is older, and the oldest member of any subset of entries is found with one AND-OR per entry. A second matrix holds the same order restricted to pairs of one partition. It gives the oldest eligible entry of every partition at once, in parallel with the arbiter, which keeps the age compare off the issue path. The global matrix serves the capacity wakes, which pick the oldest waiter across partitions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Meaning
+   * - valid
+     - The entry holds a request
+   * - data
+     - The write data has arrived (set at acceptance for a read)
+   * - tail
+     - The entry is the youngest in the table for its line
+   * - dependency
+     - The entry waits for the entry named by its dependency index to finish
+   * - in pipeline
+     - The entry was issued and its T3 result has not been applied yet
+   * - wait kind, wait index
+     - The event a replayed entry sleeps on (WAIT_NONE when awake)
+
+An entry is eligible when it is valid, has its data, has no dependency, is not in the pipeline and is awake.
+
+Write data and B
+~~~~~~~~~~~~~~~~
+
+Each entry owns one line of a 32 x 576 RAM (``write_line_t``, data and strobes). The write queue keeps accepted writes in AW order, and WREADY is high only while an accepted AW waits for its data. Because W beats arrive in AW order, the head of the queue names the table entry that the next beat belongs to. The beat is written whole into that entry's line, and the entry's ``full_line`` and ``no_strobe`` flags are set from the strobes.
+
+Writes are posted. A B with OKAY is sent, in acceptance order, as soon as the AW and its W beat are both in the slice. The B does not wait for the write to pass the tag pipeline, because every later request to that line is ordered behind it by the hazard check.
+
+The tag pipeline reads the data of the entry in T2 through ``i_wdata_rd_en`` and ``i_wdata_rd_entry``, and ``o_wdata`` holds the line in the next cycle.
+
+Same-line hazards
+~~~~~~~~~~~~~~~~~
+
+A new request compares its line with every valid entry that has the tail bit set. At most one entry of a line has it, so at most one matches. The new request records that entry as its dependency, takes over the tail bit, and cannot issue until the older entry finishes. The requests to one line therefore form a chain in acceptance order, and each one waits only for the one before it.
+
+Say a write to line A is accepted into entry 3, and a read of A follows into entry 9 and another write of A into entry 12. Entry 9 depends on 3 and entry 12 on 9. When entry 3 finishes, 9 is released, and 12 stays blocked until 9 finishes, whatever the partitions of the three requests.
+
+Two cases need care. A request accepted in the cycle right after the older one already sees the older entry in the table, since the table is registered. A request accepted in the cycle where the older entry is being freed must not match it, because that entry releases its dependents in the same cycle and would never release a new one. The compare therefore leaves out the entry that is finishing.
+
+Issue
+~~~~~
+
+A weighted round-robin arbiter picks one partition among those with an eligible entry, and that partition's oldest eligible entry issues. A partition keeps the grant for as many consecutive issues as its weight (``weight`` in the configuration, where 0 counts as 1), as long as it stays eligible. After that, or as soon as it has nothing eligible, the grant moves to the next eligible partition in index order. With weights 3, 1, 0 and 2 on partitions 0 to 3, all busy, the issue pattern is 0, 0, 0, 1, 2, 3, 3 and then repeats.
+
+An entry is issued only in a cycle where ``i_grant`` is high. The chosen fields go into the issue register, so ``o_issue_valid`` and ``o_issue_op`` are valid for exactly one cycle, the cycle after the grant. The arbiter only advances when an entry is actually issued.
+
+T3 results and replay
+~~~~~~~~~~~~~~~~~~~~~
+
+The T3 result arrives on ``i_result_valid`` and ``i_result`` four cycles after ``o_issue_valid``. We register it, together with every wake vector of the same cycle, and apply both one cycle later. This keeps the late T3 outputs away from the wake and age logic, and it gives the rule that a wake event in the cycle of a replay also applies to that replay for free. An entry that replays with WAIT_NONE in cycle c can issue again in cycle c + 2.
+
+A done result frees the entry, returns it to its partition's count and clears the dependency of the entry that waits for it. A replay clears the in-pipeline bit and puts the entry to sleep on the named event:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Wait kind
+     - Woken by
+   * - NONE
+     - Nothing to wait for, the entry is eligible again at once
+   * - MSHR_IDX
+     - Bit ``wait_index`` of ``i_mshr_freed``
+   * - WBB_IDX
+     - Bit ``wait_index`` of ``i_wbb_wake``
+   * - FILL_IDX
+     - Bit ``wait_index`` of ``i_fill_freed``
+   * - FILL_ANY
+     - Any bit of ``i_fill_freed`` or ``i_mshr_freed``
+   * - BANK
+     - Bit ``wait_index`` of ``i_bank_freed``
+   * - MSHR_ANY
+     - A capacity wake from ``i_mshr_freed``, allowed by ``i_mshr_demand_ok``
+   * - WBB_ANY
+     - A capacity wake from ``i_wbb_freed``, allowed by ``i_wbb_part_ok``
+
+Every waiter on an index wakes when that index fires. The capacity kinds work differently, because waking every waiter for one freed MSHR would only make the others replay again and take issue slots from other partitions. Each set bit of the freed vector wakes one waiter, the oldest one whose partition's flag is high. If two bits are set in one cycle, the second wake is handed out in the next cycle. Owed wakes are dropped when no entry waits in that class, since a later replay sees the free resource in the unit status anyway.
+
+A woken op may still fail to use the resource, for example when another op takes it first. To keep such a wake from being lost, the oldest allowed waiter of a class is also woken whenever no wake of that class was given in the previous 8 cycles.
+
+Assertions
+~~~~~~~~~~
+
+The modules carry concurrent assertions for the invariants that the rest of the slice relies on:
+
+* Only one of AR and AW is taken per cycle, and neither is ready before the init walk finishes.
+* The table count equals the number of valid entries, a new entry never lands on a valid one, and the free entries never fall below the number of empty partitions.
+* At most one entry of a line has the tail bit, and every dependency names a valid, older entry of the same line.
+* Every T3 result names a valid entry that is in the pipeline, and a done entry has no dependency.
+* The issue register is loaded only after a grant, and a write data read names an issued entry whose data has arrived.
+* B is held stable while BREADY is low, and WLAST matches the last beat of each burst.
+* ``i_mshr_freed`` has at most one bit set per cycle.
+
+Unit testbench
+~~~~~~~~~~~~~~
+
+``dv/unit/ingress`` holds a short random testbench that runs under Verilator with assertions on (``make -C dv/unit/ingress test``). It drives AR, AW and W with random backpressure over six lines and four partitions, with some error bursts, and models the tag pipeline as a four-cycle delay that replays 40% of its ops with random wait kinds while the wake vectors fire at random. It checks the issued fields against the accepted requests, the write data seen at T3, B order and responses, that no two ops of one line are in the pipeline together, that the ops of a line finish in acceptance order, and that an entry asleep on an index event issues only after that event. At the end every request must have finished and the table must be empty. The issue share under the partition weights and the capacity wake order are not checked by this testbench.
