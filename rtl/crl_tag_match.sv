@@ -1,0 +1,105 @@
+// Line compares of one lookup against the MSHRs, fill slots and WBB entries, and the
+// pending-fill ways of its set.
+module crl_tag_match
+  import crl_pkg::*;
+#(
+    parameter  int unsigned SETS  = 2048,
+    parameter  int unsigned MSHRS = 48,
+    localparam int unsigned SET_W = $clog2(SETS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_valid,
+
+    input line_addr_t i_line,
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the line, way and state fields take part in the compares
+    input mshr_status_t i_mshr_status[MSHRS],
+    input fill_status_t i_fill_status[FILL_SLOTS],
+    input wbb_status_t i_wbb_status[WBB_ENTRIES],
+    // verilator lint_on UNUSEDSIGNAL
+
+    output logic                       o_mshr_match,
+    output logic      [     MSHRS-1:0] o_mshr_matches,
+    output mshr_idx_t                  o_mshr_index,
+    output way_mask_t                  o_mshr_pending,
+    output logic                       o_fill_match,
+    output fill_idx_t                  o_fill_index,
+    output logic      [FILL_SLOTS-1:0] o_fill_pending,
+    output logic                       o_wbb_match,
+    output wbb_idx_t                   o_wbb_index
+);
+
+  logic [      MSHRS-1:0] mshr_matches;
+  logic [ FILL_SLOTS-1:0] fill_matches;
+  logic [WBB_ENTRIES-1:0] wbb_matches;
+  logic [WBB_ENTRIES-1:0] wbb_unsent;
+  logic [WBB_ENTRIES-1:0] wbb_chosen;
+  logic [      SET_W-1:0] set;
+
+  assign set = i_line[SET_W-1:0];
+
+  // MSHRs
+  always_comb begin
+    o_mshr_index   = '0;
+    o_mshr_pending = '0;
+    for (int index = 0; index < MSHRS; index++) begin
+      mshr_matches[index] = i_mshr_status[index].valid && (i_mshr_status[index].line == i_line);
+      if (mshr_matches[index]) begin
+        o_mshr_index |= mshr_idx_t'(index);
+      end
+      if (i_mshr_status[index].valid && !i_mshr_status[index].no_allocate &&
+          (i_mshr_status[index].line[SET_W-1:0] == set)) begin
+        o_mshr_pending[i_mshr_status[index].way] = 1'b1;
+      end
+    end
+  end
+
+  assign o_mshr_match   = (mshr_matches != '0);
+  assign o_mshr_matches = mshr_matches;
+
+  // Fill slots
+  always_comb begin
+    o_fill_index = '0;
+    for (int slot = 0; slot < FILL_SLOTS; slot++) begin
+      fill_matches[slot] = i_fill_status[slot].valid && (i_fill_status[slot].line == i_line);
+      o_fill_pending[slot] = i_fill_status[slot].valid && !i_fill_status[slot].no_allocate &&
+          (i_fill_status[slot].line[SET_W-1:0] == set);
+      if (fill_matches[slot]) begin
+        o_fill_index |= fill_idx_t'(slot);
+      end
+    end
+  end
+
+  assign o_fill_match = (fill_matches != '0);
+
+  // WBB entries. A line can sit in one unsent and one sent entry, and the unsent one is used.
+  always_comb begin
+    o_wbb_index = '0;
+    for (int entry = 0; entry < WBB_ENTRIES; entry++) begin
+      wbb_matches[entry] = (i_wbb_status[entry].state != WBB_FREE) &&
+          (i_wbb_status[entry].line == i_line);
+      wbb_unsent[entry] = wbb_matches[entry] && (i_wbb_status[entry].state != WBB_SENT);
+    end
+    wbb_chosen = (wbb_unsent != '0) ? wbb_unsent : wbb_matches;
+    for (int entry = 0; entry < WBB_ENTRIES; entry++) begin
+      if (wbb_chosen[entry]) begin
+        o_wbb_index |= wbb_idx_t'(entry);
+      end
+    end
+  end
+
+  assign o_wbb_match = (wbb_matches != '0);
+
+  // Assertions
+  a_mshr_match_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(mshr_matches));
+
+  a_fill_match_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(fill_matches));
+
+  a_wbb_match_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(wbb_chosen));
+
+endmodule

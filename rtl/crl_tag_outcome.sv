@@ -1,0 +1,437 @@
+// T3 decision of the tag pipeline. We take the lookup precedence stale, fill slot, MSHR, tag
+// hit, WBB, miss, check the resources the chosen action needs against the status seen at the
+// start of the cycle, and either finish the op with its commands to the other units or replay
+// it with the wait kind of the missing resource. A prefetch never waits: it is dropped instead.
+module crl_tag_outcome
+  import crl_pkg::*;
+(
+    input logic      i_valid,
+    input logic      i_internal,
+    // verilator lint_off UNUSEDSIGNAL
+    // Whole structs come in, and the decision needs only some of their fields
+    input issue_op_t i_op,
+    input set_t      i_set,
+    input logic      i_stale,
+
+    // Way match and internal invalidate
+    input logic      i_hit,
+    input way_t      i_hit_way,
+    input way_t      i_inval_way,
+    input fill_idx_t i_inval_slot,
+    input logic      i_inval_hit,
+    input part_t     i_inval_owner,
+
+    // Matched entries, status read now
+    input logic         i_mshr_match,
+    input mshr_idx_t    i_mshr_index,
+    input mshr_status_t i_mshr,
+    input logic         i_fill_match,
+    input fill_idx_t    i_fill_index,
+    input logic         i_fill_valid,
+    input logic         i_wbb_match,
+    input wbb_idx_t     i_wbb_index,
+    input wbb_status_t  i_wbb,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Allocation
+    input part_t      i_alloc_part,
+    input logic       i_allowed_any,
+    input logic       i_victim_found,
+    input way_t       i_victim_way,
+    input logic       i_victim_valid,
+    input logic       i_victim_dirty,
+    input part_t      i_victim_owner,
+    input line_addr_t i_victim_line,
+    input set_state_t i_state,
+    input set_state_t i_aged_state,
+
+    input write_line_t i_wdata,
+
+    // Resources
+    input logic                  i_mshr_free_any,
+    input mshr_idx_t             i_mshr_free_index,
+    input logic      [PARTS-1:0] i_mshr_demand_ok,
+    input logic      [PARTS-1:0] i_mshr_prefetch_ok,
+    input logic                  i_wbb_free_any,
+    input wbb_idx_t              i_wbb_free_index,
+    input logic      [PARTS-1:0] i_wbb_part_ok,
+    input logic      [BANKS-1:0] i_bank_space,
+
+    // Commands
+    output logic         o_result_valid,
+    output t3_result_t   o_result,
+    output logic         o_prefetch_ack_valid,
+    output tracker_idx_t o_prefetch_ack_tracker,
+    output logic         o_mshr_cmd_valid,
+    output mshr_cmd_t    o_mshr_cmd,
+    output logic         o_wbb_cmd_valid,
+    output wbb_cmd_t     o_wbb_cmd,
+    output logic         o_bank_req_valid,
+    output bank_req_t    o_bank_req,
+    output logic         o_inval_done_valid,
+    output fill_idx_t    o_inval_done_slot,
+
+    // Array writes
+    output logic       o_tag_write,
+    output way_t       o_tag_write_way,
+    output logic       o_tag_write_valid,
+    output logic       o_tag_write_prefetched,
+    output logic       o_state_write,
+    output set_state_t o_state_word,
+
+    // Occupancy and counters
+    output logic  o_occ_inc,
+    output part_t o_occ_inc_part,
+    output logic  o_occ_dec,
+    output part_t o_occ_dec_part,
+    output logic  o_count_hit,
+    output logic  o_count_miss,
+    output logic  o_count_eviction,
+    output logic  o_count_writeback,
+    output part_t o_victim_owner
+);
+
+
+  localparam rrpv_t RRPV_INSERT = 2'd2;
+
+  // Request kinds
+  logic is_read;
+  logic is_prefetch;
+  logic is_write;
+  logic demand;
+  logic bank_ok;
+  logic [BANK_W-1:0] bank;
+
+  // Matched entries
+  logic mshr_merge_ok;
+  logic wbb_has_data;
+  logic wbb_sent;
+
+  // Allocation
+  logic need_mshr;
+  logic need_wbb;
+  logic mshr_ok;
+  logic wbb_ok;
+  logic try_allocate;
+  logic overtake_cancel;
+
+  // Decision
+  logic finish;
+  logic replay;
+  wait_kind_e wait_kind;
+  logic [WAIT_INDEX_W-1:0] wait_index;
+  logic allocate;
+  logic no_allocate;
+  logic merge_mshr;
+  logic hit_access;
+  wbb_action_e wbb_action;
+  logic wbb_alloc_data;
+
+  assign is_read = (i_op.kind == REQ_READ);
+  assign is_prefetch = (i_op.kind == REQ_PREFETCH);
+  assign is_write = (i_op.kind == REQ_WRITE);
+  assign demand = !is_prefetch;
+  assign bank = bank_of(i_set);
+  assign bank_ok = i_bank_space[bank];
+
+  // A write may not pass a read target already in the MSHR
+  assign mshr_merge_ok = i_mshr.open && (i_mshr.targets < TARGET_CNT_W'(MSHR_TARGETS)) &&
+      !(is_write && i_mshr.has_read);
+  assign wbb_has_data = (i_wbb.state == WBB_DATA) || (i_wbb.state == WBB_SENT);
+  assign wbb_sent = (i_wbb.state == WBB_SENT);
+
+  // Resources of an allocation
+  assign need_mshr = !(is_write && i_op.full_line);
+  assign need_wbb = i_victim_valid && i_victim_dirty;
+  assign mshr_ok = i_mshr_free_any &&
+      (is_prefetch ? i_mshr_prefetch_ok[i_alloc_part] : i_mshr_demand_ok[i_alloc_part]);
+  assign wbb_ok = i_wbb_free_any && i_wbb_part_ok[i_victim_owner];
+
+  // Decision
+  always_comb begin
+    finish          = 1'b0;
+    replay          = 1'b0;
+    wait_kind       = WAIT_NONE;
+    wait_index      = '0;
+    allocate        = 1'b0;
+    no_allocate     = 1'b0;
+    merge_mshr      = 1'b0;
+    hit_access      = 1'b0;
+    wbb_action      = WBB_NONE;
+    wbb_alloc_data  = 1'b0;
+    try_allocate    = 1'b0;
+    overtake_cancel = 1'b0;
+
+    if (!i_valid || i_internal) begin
+      // Internal ops are handled below and never replay
+    end else if (is_write && i_op.no_strobe) begin
+      finish = 1'b1;
+    end else if (i_stale) begin
+      replay = 1'b1;
+    end else if (i_fill_match) begin
+      // A slot freed since T2 sends the op round again at once
+      if (!i_fill_valid) begin
+        replay = 1'b1;
+      end else if (is_prefetch) begin
+        finish = 1'b1;
+      end else begin
+        replay     = 1'b1;
+        wait_kind  = WAIT_FILL_IDX;
+        wait_index = WAIT_INDEX_W'(i_fill_index);
+      end
+    end else if (i_mshr_match) begin
+      if (!i_mshr.valid) begin
+        replay = 1'b1;
+      end else if (is_prefetch) begin
+        finish = 1'b1;
+      end else if (mshr_merge_ok) begin
+        finish     = 1'b1;
+        merge_mshr = 1'b1;
+      end else begin
+        replay     = 1'b1;
+        wait_kind  = WAIT_MSHR_IDX;
+        wait_index = WAIT_INDEX_W'(i_mshr_index);
+      end
+    end else if (i_hit) begin
+      if (is_prefetch) begin
+        finish = 1'b1;
+      end else if (!bank_ok) begin
+        replay     = 1'b1;
+        wait_kind  = WAIT_BANK;
+        wait_index = WAIT_INDEX_W'(bank);
+      end else begin
+        finish     = 1'b1;
+        hit_access = 1'b1;
+      end
+    end else if (i_wbb_match) begin
+      if (i_wbb.state == WBB_FREE) begin
+        replay = 1'b1;
+      end else if (is_prefetch) begin
+        finish = 1'b1;
+      end else if (!wbb_has_data) begin
+        replay     = 1'b1;
+        wait_kind  = WAIT_WBB_IDX;
+        wait_index = WAIT_INDEX_W'(i_wbb_index);
+      end else if (is_read) begin
+        finish     = 1'b1;
+        wbb_action = WBB_READ;
+      end else if (!i_op.full_line) begin
+        if (wbb_sent) begin
+          replay     = 1'b1;
+          wait_kind  = WAIT_WBB_IDX;
+          wait_index = WAIT_INDEX_W'(i_wbb_index);
+        end else begin
+          finish     = 1'b1;
+          wbb_action = WBB_MERGE;
+        end
+      end else begin
+        try_allocate    = 1'b1;
+        overtake_cancel = !wbb_sent;
+      end
+    end else begin
+      try_allocate = 1'b1;
+    end
+
+    // Miss, or a full-line write overtaking a WBB entry
+    if (try_allocate) begin
+      if (!i_allowed_any) begin
+        if (is_prefetch) begin
+          finish = 1'b1;
+        end else if (is_read) begin
+          if (mshr_ok) begin
+            finish      = 1'b1;
+            no_allocate = 1'b1;
+          end else begin
+            replay    = 1'b1;
+            wait_kind = WAIT_MSHR_ANY;
+          end
+        end else if (overtake_cancel) begin
+          // The unsent entry takes the whole line, so the line keeps one unsent entry
+          finish     = 1'b1;
+          wbb_action = WBB_MERGE;
+        end else if (i_wbb_free_any && i_wbb_part_ok[i_alloc_part]) begin
+          finish         = 1'b1;
+          no_allocate    = 1'b1;
+          wbb_alloc_data = 1'b1;
+        end else begin
+          replay    = 1'b1;
+          wait_kind = WAIT_WBB_ANY;
+        end
+      end else if (!i_victim_found) begin
+        if (is_prefetch) begin
+          finish = 1'b1;
+        end else begin
+          replay    = 1'b1;
+          wait_kind = WAIT_FILL_ANY;
+        end
+      end else if (need_mshr && !mshr_ok) begin
+        if (is_prefetch) begin
+          finish = 1'b1;
+        end else begin
+          replay    = 1'b1;
+          wait_kind = WAIT_MSHR_ANY;
+        end
+      end else if (need_wbb && !wbb_ok) begin
+        if (is_prefetch) begin
+          finish = 1'b1;
+        end else begin
+          replay    = 1'b1;
+          wait_kind = WAIT_WBB_ANY;
+        end
+      end else if (!bank_ok) begin
+        if (is_prefetch) begin
+          finish = 1'b1;
+        end else begin
+          replay     = 1'b1;
+          wait_kind  = WAIT_BANK;
+          wait_index = WAIT_INDEX_W'(bank);
+        end
+      end else begin
+        finish     = 1'b1;
+        allocate   = 1'b1;
+        wbb_action = overtake_cancel ? WBB_CANCEL : WBB_NONE;
+      end
+    end
+  end
+
+  // Ingress result and prefetch acknowledge
+  always_comb begin
+    o_result_valid = i_valid && !i_internal;
+    o_result = '0;
+    o_prefetch_ack_valid = 1'b0;
+    o_prefetch_ack_tracker = '0;
+    if (o_result_valid) begin
+      o_result.entry         = i_op.entry;
+      o_result.done          = finish;
+      o_result.wait_kind     = wait_kind;
+      o_result.wait_index    = wait_index;
+      o_prefetch_ack_valid   = finish && is_prefetch;
+      o_prefetch_ack_tracker = i_op.tracker;
+    end
+  end
+
+  // MSHR command
+  always_comb begin
+    o_mshr_cmd_valid = 1'b0;
+    o_mshr_cmd = '0;
+    if (merge_mshr || (allocate && need_mshr) || (no_allocate && is_read)) begin
+      o_mshr_cmd_valid = 1'b1;
+      o_mshr_cmd.cmd = merge_mshr ? MSHR_MERGE : MSHR_ALLOC;
+      o_mshr_cmd.index = merge_mshr ? i_mshr_index : i_mshr_free_index;
+      o_mshr_cmd.line = i_op.line;
+      o_mshr_cmd.set = i_set;
+      o_mshr_cmd.way = allocate ? i_victim_way : '0;
+      o_mshr_cmd.no_allocate = !merge_mshr && !allocate;
+      o_mshr_cmd.prefetch = is_prefetch;
+      o_mshr_cmd.promote = merge_mshr && i_mshr.prefetch;
+      o_mshr_cmd.part = i_alloc_part;
+      o_mshr_cmd.core = i_op.core;
+      o_mshr_cmd.read_target = is_read;
+      o_mshr_cmd.write_target = is_write;
+      o_mshr_cmd.tracker = i_op.tracker;
+      o_mshr_cmd.wdata = i_wdata;
+    end
+  end
+
+  // WBB command
+  always_comb begin
+    o_wbb_cmd_valid = 1'b0;
+    o_wbb_cmd = '0;
+    if ((allocate && need_wbb) || wbb_alloc_data || (wbb_action != WBB_NONE)) begin
+      o_wbb_cmd_valid = 1'b1;
+      o_wbb_cmd.action = wbb_action;
+      o_wbb_cmd.action_entry = i_wbb_index;
+      o_wbb_cmd.tracker = i_op.tracker;
+      o_wbb_cmd.wdata = i_wdata;
+      if (allocate && need_wbb) begin
+        o_wbb_cmd.alloc = 1'b1;
+        o_wbb_cmd.alloc_line = i_victim_line;
+        o_wbb_cmd.alloc_part = i_victim_owner;
+      end else if (wbb_alloc_data) begin
+        o_wbb_cmd.alloc = 1'b1;
+        o_wbb_cmd.alloc_data = 1'b1;
+        o_wbb_cmd.alloc_line = i_op.line;
+        o_wbb_cmd.alloc_part = i_alloc_part;
+      end
+    end
+  end
+
+  // Bank request
+  always_comb begin
+    o_bank_req_valid = 1'b0;
+    o_bank_req = '0;
+    if (hit_access || allocate) begin
+      o_bank_req_valid = 1'b1;
+      o_bank_req.set = i_set;
+      o_bank_req.way = allocate ? i_victim_way : i_hit_way;
+      o_bank_req.victim_read = allocate && need_wbb;
+      o_bank_req.victim_entry = i_wbb_free_index;
+      o_bank_req.data_read = hit_access && is_read;
+      o_bank_req.tracker = i_op.tracker;
+      o_bank_req.data_write = is_write && (hit_access || !need_mshr);
+      o_bank_req.full_line = i_op.full_line;
+      o_bank_req.wdata = i_wdata;
+      o_bank_req.marker = allocate && need_mshr;
+      o_bank_req.marker_mshr = i_mshr_free_index;
+    end
+  end
+
+  // Internal invalidate
+  assign o_inval_done_valid = i_valid && i_internal;
+  assign o_inval_done_slot  = i_inval_slot;
+
+  // Array writes. A prefetch hit leaves the state alone.
+  always_comb begin
+    o_tag_write = 1'b0;
+    o_tag_write_way = '0;
+    o_tag_write_valid = 1'b0;
+    o_tag_write_prefetched = 1'b0;
+    o_state_write = 1'b0;
+    o_state_word = i_state;
+    if (i_valid && i_internal && i_inval_hit) begin
+      o_tag_write = 1'b1;
+      o_tag_write_way = i_inval_way;
+      o_state_write = 1'b1;
+      o_state_word[i_inval_way].dirty = 1'b0;
+      o_state_word[i_inval_way].reuse = 1'b0;
+    end else if (allocate) begin
+      o_tag_write = 1'b1;
+      o_tag_write_way = i_victim_way;
+      o_tag_write_valid = 1'b1;
+      o_tag_write_prefetched = is_prefetch;
+      o_state_write = 1'b1;
+      o_state_word = i_aged_state;
+      o_state_word[i_victim_way].rrpv = RRPV_INSERT;
+      o_state_word[i_victim_way].dirty = is_write;
+      o_state_word[i_victim_way].reuse = 1'b0;
+    end else if (hit_access) begin
+      o_state_write = 1'b1;
+      o_state_word[i_hit_way].rrpv = '0;
+      o_state_word[i_hit_way].reuse = 1'b1;
+      if (is_write) begin
+        o_state_word[i_hit_way].dirty = 1'b1;
+      end
+    end
+  end
+
+  // Occupancy and counters
+  always_comb begin
+    o_occ_inc = allocate;
+    o_occ_inc_part = i_alloc_part;
+    o_occ_dec = (allocate && i_victim_valid) || (i_valid && i_internal && i_inval_hit);
+    o_occ_dec_part = allocate ? i_victim_owner : i_inval_owner;
+    o_count_hit = hit_access;
+    o_count_miss = finish && demand && !hit_access && !(is_write && i_op.no_strobe);
+    o_count_eviction = allocate && i_victim_valid;
+    o_count_writeback = allocate && need_wbb;
+    o_victim_owner = i_victim_owner;
+  end
+
+  // Assertions
+  a_final_or_replay :
+  assert final (!(finish && replay));
+
+  a_one_decision :
+  assert final (!(i_valid && !i_internal) || (finish != replay));
+
+endmodule
