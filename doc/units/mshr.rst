@@ -1,0 +1,134 @@
+MSHR file
+---------
+
+The MSHR file (``crl_mshr_file``) keeps one entry for every line that is missing in the cache and being read from memory. An entry holds the line, its set and way (or no-allocate), the owning partition and core, a prefetch flag and up to four targets in arrival order. A target is a read, with its read tracker index, or a write, whose bytes go into the entry's row of the line buffer. When the memory data arrives, the entry hands its merged line to one of four fill slots, which write the line into its way and return it to the read targets. The file has MSHRS entries (48, or 16 in the layout build).
+
+The file is split into four modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - ``crl_mshr_file``
+     - entries, line buffer, R input queue, fill beat, hand-over, status
+   * - ``crl_mshr_quota``
+     - MSHRs held per partition, demand and prefetch permits
+   * - ``crl_mshr_ar_queue``
+     - memory read requests in allocation order
+   * - ``crl_fill_slots``
+     - the four fill slots, bank writes, read data, error fills
+
+Allocation and merging
+~~~~~~~~~~~~~~~~~~~~~~
+
+The tag pipeline sends at most one command per cycle from T3, and the file applies it at the end of that cycle. It never refuses a command, so the tag pipeline must check the status first. ALLOC always names ``o_free_index``, the lowest free entry. It carries one read target, one write target, or none for a prefetch. MERGE adds one target to an open entry that has fewer than four. A write may only merge while the entry has no read target, because that read must not see the write. A demand target that merges into a prefetch entry sets ``promote`` and turns it into a demand entry.
+
+A write target ORs its strobes into the entry's strobe mask at the end of the command cycle. Its data reaches the line buffer (a ``crl_ram_1r1w`` of MSHRS x 512 bits with bit enables) one cycle later, because we keep the late T3 command away from the RAM pins. The read trackers are kept in a list of four, in arrival order.
+
+Every status output is built from registers, so it shows every command of earlier cycles and nothing of the current one.
+
+.. list-table:: Status outputs
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Output
+     - Meaning
+   * - ``o_status[m]``
+     - valid, line, way, no-allocate, open for merges, has a read target, target count, prefetch, partition, core
+   * - ``o_free_any``, ``o_free_index``
+     - some entry is free, and the lowest free one
+   * - ``o_demand_ok[p]``
+     - partition p may allocate a demand MSHR
+   * - ``o_prefetch_ok[p]``
+     - ``o_demand_ok[p]`` and fewer than 12 entries hold prefetches
+   * - ``o_freed[m]``
+     - entry m is released at the end of this cycle (at most one bit per cycle)
+
+Partition p may allocate when it holds fewer entries than ``mshr_reserve[p]``, or when the free entries outnumber the unmet reservations of all partitions. The second test is the usual "free entries outnumber the other partitions' unmet reservations", simplified for a partition that has no unmet reservation of its own. For example, with 48 entries, partition 0 reserving 8 and holding 2, and partition 1 reserving nothing, partition 0 may always allocate, while partition 1 needs more than 6 free entries. The sum of unmet reservations is kept in a register that is updated with each allocation and release, so a change of ``mshr_reserve`` through the registers shows in the permits one cycle late.
+
+Memory reads
+~~~~~~~~~~~~
+
+Every allocation queues one memory read, no-allocate entries included. The read leaves on AR in the cycle after the allocation, unless older reads are still waiting, in which case the reads go out in allocation order. ARID is the entry index and ARADDR is the line address with six zero bits. The AR outputs come from a register that holds its value until ARREADY.
+
+Fill beat and hand-over
+~~~~~~~~~~~~~~~~~~~~~~~
+
+R beats go into a two-entry input queue. RREADY is high whenever the queue has room, and low during reset. The beat at the head of the queue, for entry m, is taken in a cycle when all of these hold:
+
+* a fill slot is free (neither reserved nor busy),
+* T3 does not merge into m in this cycle,
+* T3 did not merge into m in the previous cycle.
+
+The last rule exists because the line buffer write of that merge happens in this cycle, and the beat reads m's row in the same cycle. A merge into m also wins over the beat in its own cycle, as required of every unit.
+
+From the taken beat on, m is closed (``open`` is low from the next cycle) and the lowest free fill slot is reserved for m. In the next cycle the line buffer row arrives and we form the merged line, the memory data under the inverse of m's strobe mask and the written bytes under the mask. The merged line, its set, way, partition, strobe mask, read trackers and the error flag are loaded into the reserved slot. A reserved slot is not yet shown in ``o_fill_status``, so during this time the tag pipeline still matches the closed MSHR and replays on it.
+
+The hand-over happens two cycles after the beat at the earliest, once m's victim marker has completed (``i_marker_valid[b]`` with ``i_marker_mshr[b] == m``, where b is set[1:0]). No-allocate entries have no marker. At hand-over, ``o_freed[m]`` pulses, m becomes free, and the slot becomes valid in ``o_fill_status``. If several slots are ready, the lowest goes first. An entry is therefore held for the memory latency plus four cycles (one in the AR register, one in the R input queue and two from the beat to the hand-over).
+
+Here is an example without back-pressure, with the ALLOC of entry 5 in cycle 10 and a memory latency of 100 cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Event
+   * - 10
+     - ALLOC of entry 5 from T3
+   * - 11
+     - AR with ARID 5
+   * - 111
+     - R beat with RID 5 enters the input queue
+   * - 112
+     - beat taken, slot reserved, line buffer row read
+   * - 113
+     - merged line loaded into the slot, entry 5 closed in the status
+   * - 114
+     - hand-over, ``o_freed[5]`` pulses
+   * - 115
+     - slot valid in ``o_fill_status``, entry 5 free
+
+Reserving the slot at the beat matters. If two entries took their beats with only one free slot, the second could find no slot at hand-over with its merges already closed, and its fill would be lost.
+
+Fill slots
+~~~~~~~~~~
+
+A valid slot has up to three jobs. It offers ``o_fill_wr[f]`` (set, way, line) to the banks until ``i_fill_wr_ready[f]``, except for no-allocate and error fills. It returns the line to each read target in order, as ``read_data_t`` on the shared ``o_rdata`` port, one target per cycle over all slots. The port stays on one slot until that slot's last read target is taken and then moves on in round-robin order. The slot frees when its jobs are done, and ``o_fill_freed[f]`` pulses in that cycle.
+
+Error fills
+~~~~~~~~~~~
+
+A beat with RRESP other than OKAY makes an error fill. It goes through the same beat, load and hand-over steps, but its slot does not write the bank. Instead:
+
+* every read target gets SLVERR with zero data,
+* if any strobe was merged, the written bytes go to the WBB as ``write_through_t`` with the strobe mask as strobes (``o_wt_valid`` until ``i_wt_ready``),
+* unless the entry is no-allocate, the slot asks the tag pipeline to invalidate its way (``o_inval_valid`` until ``i_inval_ready``) and then waits for ``i_inval_done_valid`` with its slot index,
+* ``o_fill_error_valid`` pulses with the line, one cycle after the hand-over, for the error registers.
+
+The slot stays valid until the invalidate has left T3, so a lookup of the line keeps replaying on the slot instead of hitting the stale way.
+
+Timing
+~~~~~~
+
+The T3 command arrives late in its cycle, so we keep its paths short. Its index is decoded once into one select line per entry, its write data waits in a register before the line buffer, and the occupancy sums only choose between values computed earlier in the cycle. Everything that the hand-over needs (marker done, partition, prefetch flag) is copied into the slot at the beat, so no 48-way mux lies on the path into the occupancy counts. In synthesis at the slow ASAP7 corner, with the command valid 1.2 ns into the cycle, the worst path misses 2.35 ns by 2 ps before layout, and the synthesis estimate with layout buffering leaves 8 ps of slack. That path is the fan-out of the decoded index.
+
+Assertions
+~~~~~~~~~~
+
+The file checks its inputs and its own state with concurrent assertions:
+
+* ALLOC names ``o_free_index`` of a free entry, with at most one target.
+* MERGE names an open entry with fewer than four targets, and a write merges only into an entry without read targets.
+* At most 12 valid entries are prefetches, and at most one ``o_freed`` bit is set.
+* An R beat names an open entry, and a marker names a valid entry of its bank whose marker is still due.
+* The line buffer is never read and written at the same row when a beat is taken.
+* A closed entry whose marker is done is released within 8 cycles.
+* The AR, read data, write-through, invalidate and fill write outputs hold steady while they wait for ready.
+
+Unit testbench
+~~~~~~~~~~~~~~
+
+The testbench in ``dv/unit/mshr`` stands in for the tag pipeline, the memory, the banks and the other units, and checks every output against its own model of the allocations. ``make test`` runs every case in the full-size and the layout build with Verilator and ends with a line such as ``11 passed, 0 failed``. The window cases aim merges at entries whose R beat was just taken, and fail unless merges landed in every cycle from the one where the beat was offered to five cycles after it.

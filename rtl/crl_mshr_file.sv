@@ -1,0 +1,635 @@
+// MSHR file: one entry per outstanding line miss, with its targets.
+// The tag pipeline allocates and merges through one command per cycle, and
+// every status bit it reads back comes from registers. Write targets go into
+// a line buffer RAM. The fill beat closes the MSHR, its merged line is loaded
+// into a reserved fill slot, and two cycles after the beat (once the victim
+// marker is done) the slot takes over and the MSHR is released.
+module crl_mshr_file
+  import crl_pkg::*;
+#(
+    parameter int unsigned SETS  = 2048,
+    parameter int unsigned MSHRS = 48
+) (
+    input logic    i_clk,
+    input logic    i_rst_n,
+    input logic    i_init_done,
+    // Only the MSHR reservations are used here
+    // verilator lint_off UNUSEDSIGNAL
+    input config_t i_config,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Tag pipeline
+    input  logic                     i_cmd_valid,
+    input  mshr_cmd_t                i_cmd,
+    output mshr_status_t             o_status     [MSHRS],
+    output logic                     o_free_any,
+    output mshr_idx_t                o_free_index,
+    output logic         [PARTS-1:0] o_demand_ok,
+    output logic         [PARTS-1:0] o_prefetch_ok,
+    output logic         [MSHRS-1:0] o_freed,
+
+    output fill_status_t                  o_fill_status[FILL_SLOTS],
+    output logic         [FILL_SLOTS-1:0] o_fill_freed,
+
+    // Downstream read
+    output logic                o_m_arvalid,
+    input  logic                i_m_arready,
+    output logic [MEM_ID_W-1:0] o_m_arid,
+    output logic [  ADDR_W-1:0] o_m_araddr,
+    input  logic                i_m_rvalid,
+    output logic                o_m_rready,
+    input  logic [MEM_ID_W-1:0] i_m_rid,
+    input  logic [  DATA_W-1:0] i_m_rdata,
+    input  logic [         1:0] i_m_rresp,
+    input  logic                i_m_rlast,
+
+    // Data banks
+    input  logic        [     BANKS-1:0] i_marker_valid,
+    input  mshr_idx_t                    i_marker_mshr  [     BANKS],
+    output logic        [FILL_SLOTS-1:0] o_fill_wr_valid,
+    output fill_write_t                  o_fill_wr      [FILL_SLOTS],
+    input  logic        [FILL_SLOTS-1:0] i_fill_wr_ready,
+
+    // Responses
+    output logic       o_rdata_valid,
+    output read_data_t o_rdata,
+    input  logic       i_rdata_ready,
+
+    // Error fill
+    output logic            o_wt_valid,
+    output write_through_t  o_wt,
+    input  logic            i_wt_ready,
+    output logic            o_inval_valid,
+    output invalidate_req_t o_inval,
+    input  logic            i_inval_ready,
+    input  logic            i_inval_done_valid,
+    input  fill_idx_t       i_inval_done_slot,
+    output logic            o_fill_error_valid,
+    output line_addr_t      o_fill_error_line
+);
+
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned INDEX_W = $clog2(MSHRS);
+  localparam int unsigned TARGET_W = $clog2(MSHR_TARGETS);
+  localparam int unsigned BEATS = 2;
+
+  // MSHR entries
+  logic         [       MSHRS-1:0] valid_r;
+  logic         [       MSHRS-1:0] closed_r;
+  logic         [       MSHRS-1:0] marked_r;
+  line_addr_t                      line_r             [     MSHRS];
+  way_t                            way_r              [     MSHRS];
+  logic         [       MSHRS-1:0] no_allocate_r;
+  logic         [       MSHRS-1:0] prefetch_r;
+  part_t                           part_r             [     MSHRS];
+  core_t                           core_r             [     MSHRS];
+  logic         [TARGET_CNT_W-1:0] targets_r          [     MSHRS];
+  logic         [TARGET_CNT_W-1:0] reads_r            [     MSHRS];
+  tracker_idx_t [MSHR_TARGETS-1:0] trackers_r         [     MSHRS];
+  line_strb_t                      strb_r             [     MSHRS];
+
+  // Tag pipeline command
+  logic                            alloc;
+  logic                            merge;
+  logic                            cmd_write;
+  logic                            promote;
+  logic         [     INDEX_W-1:0] cmd_index;
+  logic         [     INDEX_W-1:0] marker_index       [     BANKS];
+  logic         [       MSHRS-1:0] cmd_hit;
+  logic         [       MSHRS-1:0] alloc_hit;
+  logic         [       MSHRS-1:0] merge_hit;
+  logic         [       MSHRS-1:0] merge_read;
+  logic         [       MSHRS-1:0] merge_write;
+  logic                            merge_prev_r;
+  logic         [     INDEX_W-1:0] merge_prev_index_r;
+
+  // Fill beat and hand-over
+  logic                            beat_take;
+  logic         [     INDEX_W-1:0] beat_mshr;
+  fill_idx_t                       beat_slot;
+  logic                            handover;
+  fill_idx_t                       handover_slot;
+  logic         [     INDEX_W-1:0] handover_mshr;
+  logic         [       MSHRS-1:0] marker_seen;
+  logic         [  FILL_SLOTS-1:0] slot_ready;
+  logic         [  FILL_SLOTS-1:0] slot_marked_r;
+  logic         [  FILL_SLOTS-1:0] slot_prefetch_r;
+  part_t                           slot_part_r        [FILL_SLOTS];
+  logic                            slot_any_free;
+  logic                            head_merged;
+
+  // Line buffer write stage
+  logic                            buffer_wr_r;
+  logic         [     INDEX_W-1:0] buffer_wr_index_r;
+  line_data_t                      buffer_wr_data_r;
+  line_strb_t                      buffer_wr_strb_r;
+  line_data_t                      buffer_wr_mask;
+  logic                            buffer_rd;
+  logic         [     INDEX_W-1:0] buffer_rd_index;
+  line_data_t                      buffer_rd_data;
+
+  // R input queue
+  logic         [       BEATS-1:0] input_valid_r;
+  logic         [     INDEX_W-1:0] input_id_r         [     BEATS];
+  line_data_t                      input_data_r       [     BEATS];
+  logic         [       BEATS-1:0] input_error_r;
+  logic                            input_head_r;
+  logic                            input_tail_r;
+  logic                            input_push;
+  logic                            input_pop;
+  logic                            head_valid;
+  logic         [     INDEX_W-1:0] head_mshr;
+
+  // Fill slot interface
+  logic         [  FILL_SLOTS-1:0] slot_free;
+  logic         [  FILL_SLOTS-1:0] slot_loaded;
+  mshr_idx_t                       slot_owner         [FILL_SLOTS];
+  logic                            load_valid_r;
+  fill_idx_t                       load_slot_r;
+  logic         [     INDEX_W-1:0] load_mshr_r;
+  logic                            load_error_r;
+  line_data_t                      load_beat_r;
+  line_data_t                      load_mask;
+  line_data_t                      load_data;
+
+  function automatic line_data_t bytes_to_bits(input line_strb_t strb);
+    line_data_t bits;
+    for (int b = 0; b < STRB_W; b++) begin
+      bits[8*b+:8] = {8{strb[b]}};
+    end
+    return bits;
+  endfunction
+
+  // Command decode
+  // The command comes late from T3, so the index is decoded once and every
+  // entry sees only its own select line.
+  assign alloc = i_cmd_valid && (i_cmd.cmd == MSHR_ALLOC);
+  assign merge = i_cmd_valid && (i_cmd.cmd == MSHR_MERGE);
+  assign cmd_write = i_cmd_valid && i_cmd.write_target;
+  assign cmd_index = INDEX_W'(i_cmd.index);
+  assign promote = merge && i_cmd.promote && prefetch_r[cmd_index];
+
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      cmd_hit[m] = cmd_index == INDEX_W'(m);
+      alloc_hit[m] = alloc && cmd_hit[m];
+      merge_hit[m] = merge && cmd_hit[m];
+      merge_read[m] = merge_hit[m] && i_cmd.read_target;
+      merge_write[m] = merge_hit[m] && i_cmd.write_target;
+    end
+  end
+
+  // Marker done per MSHR
+  always_comb begin
+    marker_seen = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      marker_index[b] = INDEX_W'(i_marker_mshr[b]);
+      if (i_marker_valid[b]) begin
+        marker_seen[marker_index[b]] = 1'b1;
+      end
+    end
+  end
+
+  // Entry state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r  <= '0;
+      closed_r <= '0;
+      marked_r <= '0;
+    end else begin
+      for (int m = 0; m < MSHRS; m++) begin
+        if (alloc_hit[m]) begin
+          valid_r[m]  <= 1'b1;
+          closed_r[m] <= 1'b0;
+          marked_r[m] <= i_cmd.no_allocate;
+        end else begin
+          if (handover && handover_mshr == INDEX_W'(m)) begin
+            valid_r[m] <= 1'b0;
+          end
+          if (beat_take && beat_mshr == INDEX_W'(m)) begin
+            closed_r[m] <= 1'b1;
+          end
+          if (marker_seen[m]) begin
+            marked_r[m] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Allocation and merge
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int m = 0; m < MSHRS; m++) begin
+        line_r[m]        <= '0;
+        way_r[m]         <= '0;
+        no_allocate_r[m] <= 1'b0;
+        prefetch_r[m]    <= 1'b0;
+        part_r[m]        <= '0;
+        core_r[m]        <= '0;
+        targets_r[m]     <= '0;
+        reads_r[m]       <= '0;
+      end
+    end else begin
+      for (int m = 0; m < MSHRS; m++) begin
+        if (alloc_hit[m]) begin
+          line_r[m]        <= i_cmd.line;
+          way_r[m]         <= i_cmd.way;
+          no_allocate_r[m] <= i_cmd.no_allocate;
+          prefetch_r[m]    <= i_cmd.prefetch;
+          part_r[m]        <= i_cmd.part;
+          core_r[m]        <= i_cmd.core;
+          targets_r[m]     <= TARGET_CNT_W'(i_cmd.read_target || i_cmd.write_target);
+          reads_r[m]       <= TARGET_CNT_W'(i_cmd.read_target);
+        end else if (merge_hit[m]) begin
+          targets_r[m] <= targets_r[m] + TARGET_CNT_W'(i_cmd.read_target || i_cmd.write_target);
+          reads_r[m]   <= reads_r[m] + TARGET_CNT_W'(i_cmd.read_target);
+          if (i_cmd.promote) begin
+            prefetch_r[m] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Targets
+  // Read trackers are listed in arrival order. A write target only ORs its
+  // strobes in, because its bytes go to the line buffer.
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < MSHRS; m++) begin
+      for (int k = 0; k < MSHR_TARGETS; k++) begin
+        if ((alloc_hit[m] && k == 0)
+            || (merge_read[m] && reads_r[m][TARGET_W-1:0] == TARGET_W'(k))) begin
+          trackers_r[m][k] <= i_cmd.tracker;
+        end
+      end
+      if (alloc_hit[m] || merge_write[m]) begin
+        strb_r[m] <= (strb_r[m] & {STRB_W{!alloc}}) | (i_cmd.wdata.strb & {STRB_W{i_cmd.write_target}});
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      merge_prev_r <= 1'b0;
+    end else begin
+      merge_prev_r <= merge;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (merge) begin
+      merge_prev_index_r <= cmd_index;
+    end
+  end
+
+  // Line buffer
+  // Write targets reach the RAM one cycle after their command, which keeps
+  // the late T3 command off the RAM pins.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buffer_wr_r <= 1'b0;
+    end else begin
+      buffer_wr_r <= cmd_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cmd_write) begin
+      buffer_wr_index_r <= cmd_index;
+      buffer_wr_data_r  <= i_cmd.wdata.data;
+      buffer_wr_strb_r  <= i_cmd.wdata.strb;
+    end
+  end
+
+  assign buffer_wr_mask = bytes_to_bits(buffer_wr_strb_r);
+
+  crl_ram_1r1w #(
+      .DEPTH(MSHRS),
+      .WIDTH(DATA_W)
+  ) u_line_buffer (
+      .i_clk    (i_clk),
+      .i_rd_en  (buffer_rd),
+      .i_rd_addr(buffer_rd_index),
+      .o_rd_data(buffer_rd_data),
+      .i_wr_en  (buffer_wr_r),
+      .i_wr_addr(buffer_wr_index_r),
+      .i_wr_data(buffer_wr_data_r),
+      .i_wr_mask(buffer_wr_mask)
+  );
+
+  // R input queue
+  assign o_m_rready = i_rst_n && !(&input_valid_r);
+  assign input_push = i_m_rvalid && o_m_rready;
+  assign head_valid = input_valid_r[input_head_r];
+  assign head_mshr  = input_id_r[input_head_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      input_valid_r <= '0;
+      input_head_r  <= 1'b0;
+      input_tail_r  <= 1'b0;
+    end else begin
+      if (input_push) begin
+        input_valid_r[input_tail_r] <= 1'b1;
+        input_tail_r <= !input_tail_r;
+      end
+      if (input_pop) begin
+        input_valid_r[input_head_r] <= 1'b0;
+        input_head_r <= !input_head_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (input_push) begin
+      input_id_r[input_tail_r]    <= INDEX_W'(i_m_rid);
+      input_data_r[input_tail_r]  <= i_m_rdata;
+      input_error_r[input_tail_r] <= i_m_rresp != RESP_OKAY;
+    end
+  end
+
+  // Fill beat
+  // The head beat waits while T3 merges into its MSHR in this cycle or did so
+  // in the last one. A merge of the last cycle is still in flight to the line
+  // buffer, and the read below must not meet that write.
+  assign head_merged = (merge && cmd_index == head_mshr)
+      || (merge_prev_r && merge_prev_index_r == head_mshr);
+  assign slot_any_free = |slot_free;
+  assign beat_take = head_valid && slot_any_free && !head_merged;
+  assign beat_mshr = head_mshr;
+  assign input_pop = beat_take;
+
+  always_comb begin
+    beat_slot = '0;
+    for (int f = FILL_SLOTS - 1; f >= 0; f--) begin
+      if (slot_free[f]) begin
+        beat_slot = fill_idx_t'(f);
+      end
+    end
+  end
+
+  // The line buffer is read for the head beat whether or not it is taken,
+  // which keeps the late T3 command off the RAM read enable.
+  assign buffer_rd = head_valid;
+  assign buffer_rd_index = head_mshr;
+
+  // Merged line, one cycle after the beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_valid_r <= 1'b0;
+    end else begin
+      load_valid_r <= beat_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_take) begin
+      load_slot_r  <= beat_slot;
+      load_mshr_r  <= beat_mshr;
+      load_error_r <= input_error_r[input_head_r];
+      load_beat_r  <= input_data_r[input_head_r];
+    end
+  end
+
+  assign load_mask = bytes_to_bits(strb_r[load_mshr_r]);
+  assign load_data = (load_beat_r & ~load_mask) | (buffer_rd_data & load_mask);
+
+  // Hand-over
+  // A loaded slot takes over once the victim marker of its MSHR is done. The
+  // lowest slot goes first, one per cycle, so o_freed has one bit at most.
+  // The marker state, partition and prefetch flag of the owner are copied to
+  // the slot at the beat, which keeps the 48-way muxes off the path into the
+  // occupancy counts.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_marked_r   <= '0;
+      slot_prefetch_r <= '0;
+      for (int f = 0; f < FILL_SLOTS; f++) begin
+        slot_part_r[f] <= '0;
+      end
+    end else begin
+      for (int f = 0; f < FILL_SLOTS; f++) begin
+        if (beat_take && beat_slot == fill_idx_t'(f)) begin
+          slot_marked_r[f]   <= marked_r[head_mshr] || marker_seen[head_mshr];
+          slot_prefetch_r[f] <= prefetch_r[head_mshr];
+          slot_part_r[f]     <= part_r[head_mshr];
+        end else begin
+          for (int b = 0; b < BANKS; b++) begin
+            if (i_marker_valid[b] && i_marker_mshr[b] == slot_owner[f]) begin
+              slot_marked_r[f] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign slot_ready = slot_loaded & slot_marked_r;
+
+  always_comb begin
+    handover_slot = '0;
+    for (int f = FILL_SLOTS - 1; f >= 0; f--) begin
+      if (slot_ready[f]) begin
+        handover_slot = fill_idx_t'(f);
+      end
+    end
+  end
+
+  assign handover = |slot_ready;
+  assign handover_mshr = INDEX_W'(slot_owner[handover_slot]);
+
+  always_comb begin
+    o_freed = '0;
+    if (handover) begin
+      o_freed[handover_mshr] = 1'b1;
+    end
+  end
+
+  // Downstream AR
+  crl_mshr_ar_queue #(
+      .MSHRS(MSHRS)
+  ) u_ar_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(alloc),
+      .i_push_index(cmd_index),
+      .i_push_line (i_cmd.line),
+      .i_line      (line_r),
+      .o_m_arvalid (o_m_arvalid),
+      .i_m_arready (i_m_arready),
+      .o_m_arid    (o_m_arid),
+      .o_m_araddr  (o_m_araddr)
+  );
+
+  // Allocation permits
+  crl_mshr_quota #(
+      .MSHRS(MSHRS)
+  ) u_quota (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_reserve         (i_config.mshr_reserve),
+      .i_alloc_valid     (alloc),
+      .i_alloc_part      (i_cmd.part),
+      .i_alloc_prefetch  (i_cmd.prefetch),
+      .i_promote         (promote),
+      .i_release_valid   (handover),
+      .i_release_part    (slot_part_r[handover_slot]),
+      .i_release_prefetch(slot_prefetch_r[handover_slot]),
+      .o_demand_ok       (o_demand_ok),
+      .o_prefetch_ok     (o_prefetch_ok)
+  );
+
+  // Status
+  always_comb begin
+    o_free_any   = 1'b0;
+    o_free_index = '0;
+    for (int m = MSHRS - 1; m >= 0; m--) begin
+      if (!valid_r[m]) begin
+        o_free_any   = 1'b1;
+        o_free_index = mshr_idx_t'(m);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      o_status[m].valid       = valid_r[m];
+      o_status[m].line        = line_r[m];
+      o_status[m].way         = way_r[m];
+      o_status[m].no_allocate = no_allocate_r[m];
+      o_status[m].open        = valid_r[m] && !closed_r[m];
+      o_status[m].has_read    = reads_r[m] != '0;
+      o_status[m].targets     = targets_r[m];
+      o_status[m].prefetch    = prefetch_r[m];
+      o_status[m].part        = part_r[m];
+      o_status[m].core        = core_r[m];
+    end
+  end
+
+  // Fill slots
+  crl_fill_slots #(
+      .SETS(SETS)
+  ) u_fill_slots (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_reserve_valid   (beat_take),
+      .i_reserve_slot    (beat_slot),
+      .i_reserve_mshr    (mshr_idx_t'(beat_mshr)),
+      .o_free            (slot_free),
+      .o_loaded          (slot_loaded),
+      .o_owner           (slot_owner),
+      .i_load_valid      (load_valid_r),
+      .i_load_slot       (load_slot_r),
+      .i_load_line       (line_r[load_mshr_r]),
+      .i_load_way        (way_r[load_mshr_r]),
+      .i_load_no_allocate(no_allocate_r[load_mshr_r]),
+      .i_load_part       (part_r[load_mshr_r]),
+      .i_load_error      (load_error_r),
+      .i_load_strb       (strb_r[load_mshr_r]),
+      .i_load_data       (load_data),
+      .i_load_reads      (trackers_r[load_mshr_r]),
+      .i_load_read_count (reads_r[load_mshr_r]),
+      .i_handover_valid  (handover),
+      .i_handover_slot   (handover_slot),
+      .o_fill_status     (o_fill_status),
+      .o_fill_freed      (o_fill_freed),
+      .o_fill_wr_valid   (o_fill_wr_valid),
+      .o_fill_wr         (o_fill_wr),
+      .i_fill_wr_ready   (i_fill_wr_ready),
+      .o_rdata_valid     (o_rdata_valid),
+      .o_rdata           (o_rdata),
+      .i_rdata_ready     (i_rdata_ready),
+      .o_wt_valid        (o_wt_valid),
+      .o_wt              (o_wt),
+      .i_wt_ready        (i_wt_ready),
+      .o_inval_valid     (o_inval_valid),
+      .o_inval           (o_inval),
+      .i_inval_ready     (i_inval_ready),
+      .i_inval_done_valid(i_inval_done_valid),
+      .i_inval_done_slot (i_inval_done_slot),
+      .o_fill_error_valid(o_fill_error_valid),
+      .o_fill_error_line (o_fill_error_line)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  localparam int unsigned RETIRE_BOUND = 2 * FILL_SLOTS;
+
+  a_cmd_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> i_init_done);
+
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc |-> o_free_any && i_cmd.index == o_free_index && !valid_r[cmd_index]);
+
+  a_alloc_one_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc |-> !(i_cmd.read_target && i_cmd.write_target)
+          && (i_cmd.prefetch == !(i_cmd.read_target || i_cmd.write_target)));
+
+  a_alloc_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc |-> i_cmd.set == set_t'(i_cmd.line[SET_W-1:0]));
+
+  a_merge_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      merge |-> valid_r[cmd_index] && !closed_r[cmd_index]);
+
+  a_merge_one_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      merge |-> i_cmd.read_target != i_cmd.write_target);
+
+  a_merge_target_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      merge |-> targets_r[cmd_index] < TARGET_CNT_W'(MSHR_TARGETS));
+
+  a_no_write_behind_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      merge && i_cmd.write_target |-> reads_r[cmd_index] == '0);
+
+  a_prefetch_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      valid_r & prefetch_r
+  ) <= PREFETCH_MSHR_MAX);
+
+  a_freed_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_freed));
+
+  a_beat_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      input_push |-> i_m_rid < MEM_ID_W'(MSHRS) && valid_r[INDEX_W'(i_m_rid)]
+          && !closed_r[INDEX_W'(i_m_rid)] && i_m_rlast);
+
+  a_buffer_no_collision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_take && buffer_wr_r |-> buffer_wr_index_r != head_mshr);
+
+  a_handover_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      handover |-> valid_r[handover_mshr] && closed_r[handover_mshr] && marked_r[handover_mshr]
+          && slot_part_r[handover_slot] == part_r[handover_mshr]
+          && slot_prefetch_r[handover_slot] == prefetch_r[handover_mshr]);
+
+  a_rready_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_m_rready);
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_marker_checks
+    a_marker_expected :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_marker_valid[b] |-> i_marker_mshr[b] < mshr_idx_t'(MSHRS) && valid_r[marker_index[b]]
+            && !marked_r[marker_index[b]] && line_r[marker_index[b]][BANK_W-1:0] == BANK_W'(b));
+  end
+
+  for (genvar m = 0; m < MSHRS; m++) begin : g_entry_checks
+    a_targets_max :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        targets_r[m] <= TARGET_CNT_W'(MSHR_TARGETS) && reads_r[m] <= targets_r[m]);
+
+    a_retire :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[m] && closed_r[m] && marked_r[m] |-> ##[1:RETIRE_BOUND] !valid_r[m]);
+  end
+`endif
+
+endmodule
