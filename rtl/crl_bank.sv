@@ -1,0 +1,320 @@
+// One data bank is a one-port RAM behind an in-order request queue.
+// A request reads or writes the RAM in the access stage, and in the result stage a partial
+// write is merged and written back while the read line goes to a two-entry result queue
+// toward the WBB and the responses. Fill writes share the access stage with the queue head.
+module crl_bank
+  import crl_pkg::*;
+#(
+    parameter int unsigned SETS = 2048
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Tag pipeline requests
+    input  logic      i_req_valid,
+    input  bank_req_t i_req,
+    output logic      o_space,
+    output logic      o_freed,
+
+    // Fill writes
+    input  logic        [FILL_SLOTS-1:0] i_fill_valid,
+    input  fill_write_t                  i_fill      [FILL_SLOTS],
+    output logic        [FILL_SLOTS-1:0] o_fill_ready,
+
+    // Marker done
+    output logic      o_marker_valid,
+    output mshr_idx_t o_marker_mshr,
+
+    // Victim line to the WBB
+    output logic         o_victim_valid,
+    output victim_data_t o_victim,
+    input  logic         i_victim_ready,
+
+    // Read data to the responses
+    output logic       o_rdata_valid,
+    output read_data_t o_rdata,
+    input  logic       i_rdata_ready
+);
+
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned WORDS = SETS / BANKS * WAYS;
+  localparam int unsigned WORD_W = $clog2(WORDS);
+  localparam int unsigned DEPTH = BANK_QUEUE_DEPTH;
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned HOLD_DEPTH = 2;
+  localparam int unsigned HOLD_W = $clog2(HOLD_DEPTH + 1);
+
+  // The low set bits select the bank and are not part of the word address.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic bank_word_t word_of(input set_t set, input way_t way);
+    return bank_word_t'({set[SET_W-1:BANK_W], way});
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Request queue
+  bank_req_t                     queue_r            [     DEPTH];
+  logic         [     PTR_W-1:0] push_ptr_r;
+  logic         [     PTR_W-1:0] issue_ptr_r;
+  logic         [     PTR_W-1:0] free_ptr_r;
+  logic         [   COUNT_W-1:0] count_r;
+  logic         [   COUNT_W-1:0] waiting_r;
+
+  // Result stage
+  logic                          result_valid_r;
+  logic                          result_read_r;
+  logic                          result_write_r;
+  bank_word_t                    result_addr_r;
+
+  // Result queue
+  bank_result_t                  hold_r             [HOLD_DEPTH];
+  logic         [HOLD_DEPTH-1:0] hold_victim_sent_r;
+  logic         [HOLD_DEPTH-1:0] hold_read_sent_r;
+  logic         [    HOLD_W-1:0] hold_count_r;
+  logic                          hold_read_r;
+  logic                          hold_write_r;
+
+  // Fill pick
+  logic         [    FILL_W-1:0] fill_next_r;
+  logic                          fill_first_r;
+
+  assign o_space = (count_r < COUNT_W'(DEPTH));
+  assign o_freed = result_valid_r;
+
+  // Access stage
+  // The access stage reads the head request and the result stage the oldest one, and each
+  // uses only its own fields.
+  // verilator lint_off UNUSEDSIGNAL
+  bank_req_t head;
+  bank_req_t late;
+  // verilator lint_on UNUSEDSIGNAL
+  logic      head_valid;
+  logic      head_read;
+  logic      head_port;
+  logic      port_free;
+  logic      room;
+  logic      head_can;
+  logic      fill_any;
+  logic      fill_can;
+  logic      contest;
+  logic      fill_go;
+  logic      head_go;
+  fill_idx_t fill_pick;
+
+  always_comb begin
+    head       = queue_r[issue_ptr_r];
+    late       = queue_r[free_ptr_r];
+    head_valid = (waiting_r != '0);
+    head_read  = head.victim_read || head.data_read || (head.data_write && !head.full_line);
+    head_port  = head_read || head.data_write;
+    port_free  = !(result_valid_r && result_write_r);
+    room       = (HOLD_W'(hold_count_r) + HOLD_W'(result_valid_r)) < HOLD_W'(HOLD_DEPTH);
+    head_can   = head_valid && room && (port_free || !head_port);
+
+    fill_pick  = fill_next_r;
+    for (int k = FILL_SLOTS - 1; k >= 0; k--) begin
+      if (i_fill_valid[fill_next_r+FILL_W'(k)]) fill_pick = fill_next_r + FILL_W'(k);
+    end
+    fill_any = (i_fill_valid != '0);
+    fill_can = fill_any && port_free;
+
+    // On a clash the side that lost last time goes first, so neither starves.
+    contest = fill_can && head_can && head_port;
+    fill_go = fill_can && (!contest || fill_first_r);
+    head_go = head_can && (!contest || !fill_first_r);
+
+    o_fill_ready = fill_go ? (FILL_SLOTS'(1) << fill_pick) : '0;
+  end
+
+  // Data RAM
+  logic       ram_en;
+  logic       ram_we;
+  bank_word_t ram_addr;
+  line_data_t ram_wdata;
+  line_data_t ram_rdata;
+  line_data_t merged;
+
+  always_comb begin
+    for (int i = 0; i < STRB_W; i++) begin
+      merged[8*i+:8] = (late.full_line || late.wdata.strb[i]) ? late.wdata.data[8*i+:8] :
+          ram_rdata[8*i+:8];
+    end
+
+    ram_en    = 1'b0;
+    ram_we    = 1'b0;
+    ram_addr  = word_of(head.set, head.way);
+    ram_wdata = head.wdata.data;
+    if (result_valid_r && result_write_r) begin
+      ram_en    = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = result_addr_r;
+      ram_wdata = merged;
+    end else if (fill_go) begin
+      ram_en    = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = word_of(i_fill[fill_pick].set, i_fill[fill_pick].way);
+      ram_wdata = i_fill[fill_pick].data;
+    end else if (head_go && head_port) begin
+      ram_en = 1'b1;
+      ram_we = !head_read;
+    end
+  end
+
+  crl_ram_1p #(
+      .DEPTH(WORDS),
+      .WIDTH(DATA_W)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ram_we),
+      .i_addr (ram_addr[WORD_W-1:0]),
+      .i_wdata(ram_wdata),
+      .o_rdata(ram_rdata)
+  );
+
+  // Queue and stage control
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_ptr_r     <= '0;
+      issue_ptr_r    <= '0;
+      free_ptr_r     <= '0;
+      count_r        <= '0;
+      waiting_r      <= '0;
+      result_valid_r <= 1'b0;
+      result_read_r  <= 1'b0;
+      result_write_r <= 1'b0;
+      fill_next_r    <= '0;
+      fill_first_r   <= 1'b0;
+    end else begin
+      if (i_req_valid) push_ptr_r <= push_ptr_r + 1'b1;
+      if (head_go) issue_ptr_r <= issue_ptr_r + 1'b1;
+      if (result_valid_r) free_ptr_r <= free_ptr_r + 1'b1;
+      count_r <= count_r + COUNT_W'(i_req_valid) - COUNT_W'(result_valid_r);
+      waiting_r <= waiting_r + COUNT_W'(i_req_valid) - COUNT_W'(head_go);
+
+      result_valid_r <= head_go;
+      result_read_r <= head_go && head_read;
+      result_write_r <= head_go && head_read && head.data_write;
+
+      if (fill_go) fill_next_r <= fill_pick + 1'b1;
+      if (contest) fill_first_r <= !fill_first_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_req_valid) queue_r[push_ptr_r] <= i_req;
+    if (head_go) result_addr_r <= word_of(head.set, head.way);
+  end
+
+  // Result hand-off
+  bank_result_t fresh;
+  bank_result_t front;
+  logic         front_valid;
+  logic         front_victim_sent;
+  logic         front_read_sent;
+  logic         hold_any;
+  logic         victim_done;
+  logic         read_done;
+  logic         complete;
+  logic         hold_push;
+  logic         hold_pop;
+
+  always_comb begin
+    fresh.victim       = late.victim_read;
+    fresh.victim_entry = late.victim_entry;
+    fresh.read         = late.data_read;
+    fresh.tracker      = late.tracker;
+    fresh.marker       = late.marker;
+    fresh.marker_mshr  = late.marker_mshr;
+    fresh.data         = ram_rdata;
+
+    hold_any           = (hold_count_r != '0);
+    front_valid        = hold_any || result_valid_r;
+    front              = hold_any ? hold_r[hold_read_r] : fresh;
+    front_victim_sent  = hold_any && hold_victim_sent_r[hold_read_r];
+    front_read_sent    = hold_any && hold_read_sent_r[hold_read_r];
+
+    o_victim_valid     = front_valid && front.victim && !front_victim_sent;
+    o_victim.entry     = front.victim_entry;
+    o_victim.data      = front.data;
+    o_rdata_valid      = front_valid && front.read && !front_read_sent;
+    o_rdata.tracker    = front.tracker;
+    o_rdata.error      = 1'b0;
+    o_rdata.data       = front.data;
+  end
+
+  // Completion sits in its own block, so the simulator sees no loop through the ready inputs
+  always_comb begin
+    victim_done = !o_victim_valid || i_victim_ready;
+    read_done   = !o_rdata_valid || i_rdata_ready;
+    complete    = front_valid && victim_done && read_done;
+
+    hold_pop    = hold_any && complete;
+    hold_push   = result_valid_r && (hold_any || !complete);
+  end
+
+  // A line shown straight from the RAM keeps what it already sent when it moves to the queue.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_count_r       <= '0;
+      hold_read_r        <= 1'b0;
+      hold_write_r       <= 1'b0;
+      hold_victim_sent_r <= '0;
+      hold_read_sent_r   <= '0;
+      o_marker_valid     <= 1'b0;
+    end else begin
+      hold_count_r <= hold_count_r + HOLD_W'(hold_push) - HOLD_W'(hold_pop);
+      if (hold_pop) hold_read_r <= !hold_read_r;
+      if (hold_push) hold_write_r <= !hold_write_r;
+      if (hold_any && !complete) begin
+        if (o_victim_valid && i_victim_ready) hold_victim_sent_r[hold_read_r] <= 1'b1;
+        if (o_rdata_valid && i_rdata_ready) hold_read_sent_r[hold_read_r] <= 1'b1;
+      end
+      if (hold_push) begin
+        hold_victim_sent_r[hold_write_r] <= !hold_any && o_victim_valid && i_victim_ready;
+        hold_read_sent_r[hold_write_r]   <= !hold_any && o_rdata_valid && i_rdata_ready;
+      end
+      o_marker_valid <= complete && front.marker;
+    end
+  end
+
+  // The room check keeps a queue entry free for the result stage, so the line is written there
+  // in every result cycle and the wide enable does not wait for the ready inputs.
+  always_ff @(posedge i_clk) begin
+    if (complete) o_marker_mshr <= front.marker_mshr;
+    if (result_valid_r) hold_r[hold_write_r] <= fresh;
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_queue_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> o_space);
+  a_hold_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      result_valid_r |-> hold_count_r < HOLD_W'(HOLD_DEPTH));
+  a_hold_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold_count_r <= HOLD_W'(HOLD_DEPTH) && !(hold_push && !hold_pop && hold_count_r == HOLD_W'(HOLD_DEPTH)));
+  a_read_data_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      result_valid_r && (late.victim_read || late.data_read) |-> result_read_r);
+  a_victim_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_victim_valid && !i_victim_ready |=> o_victim_valid && $stable(
+      o_victim
+  ));
+  a_rdata_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rdata_valid && !i_rdata_ready |=> o_rdata_valid && $stable(
+      o_rdata
+  ));
+  a_fill_ready_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      o_fill_ready
+  ) && ((o_fill_ready & ~i_fill_valid) == '0));
+  a_count_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      count_r <= COUNT_W'(DEPTH) && waiting_r + COUNT_W'(result_valid_r) == count_r);
+`endif
+
+endmodule
