@@ -1,0 +1,101 @@
+Responses
+---------
+
+The response unit (``crl_responses``) returns read data on the upstream R channel. Every accepted read holds one of 128 read tracker entries from acceptance to its last R beat, and each entry owns one 512-bit line of the response buffer (a 128 x 512 1R1W RAM), so a producer never waits for buffer space. Reads with the same AXI ID go out in acceptance order, while reads of different IDs go out as their data arrives. A hit can therefore pass an older miss of another ID, but never one of its own.
+
+The unit is split into two modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - ``crl_responses``
+     - Source arbitration, response buffer, buffer read stage, R register and skid buffer
+   * - ``crl_read_tracker``
+     - Tracker entries, ID chains, allocation limits, issue pick, chain state lookups for the sources
+
+Tracker entries and ID chains
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Ingress allocates an entry when it accepts a read. It takes the entry at ``o_free_index`` (the lowest free one, found from the registered valid bits) and passes the ID, partition, error flag and AxLEN. When an older read with the same ID is still waiting to issue, the new entry links behind it. Otherwise the new entry is the head of its chain.
+
+A new read finds the tail of its chain by comparing its ID with every valid entry that has neither issued nor been linked. At most one entry matches, so the match is used as a one-hot mask and never encoded to an index. If that tail issues its last beat or takes the bypass in the same cycle, the new read becomes a head at once.
+
+Only a chain head may issue. We hand the head on when the last beat of the old head has been issued into the R path, not when RREADY takes it, because the path after issue is in order. A chain of buffered hits on one ID therefore leaves at one beat per cycle.
+
+.. list-table:: Entry state
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Meaning
+   * - ``valid_r``
+     - Entry holds a read, cleared when the last beat is taken on R
+   * - ``head_r``
+     - Entry heads its ID chain
+   * - ``ready_r``
+     - Data, prefetch completion or error state is present
+   * - ``zero_r``, ``error_r``
+     - Beats carry zero data, beats carry SLVERR
+   * - ``issued_r``
+     - Last beat has entered the R path, so the entry has left its chain
+   * - ``linked_r``, ``next_r``
+     - A younger read of the same ID follows, and its index
+   * - ``beats_r``, ``last_r``
+     - Beats still to issue after the current one (error bursts only), and whether that count is zero
+
+Allocation limits
+~~~~~~~~~~~~~~~~~
+
+Entries are shared by the 16 partitions with a minimum of four each. ``o_part_ok[p]`` is set when partition p holds fewer than four entries, or when the free entries outnumber the sum over the other partitions q of max(0, 4 - held_q). For example, if partition 2 fills the tracker alone it stops at 128 - 15 x 4 = 68 entries, and the other 60 stay free for the minimums of the rest. ``o_part_ok`` is a register, so ARREADY in the ingress does not wait for the sum over 16 partitions. We load it with the rule applied to the counts of the next cycle, which already include the allocation and the release of the current one, so it holds exactly the value the rule gives for the registered counts. The sum itself is also kept in a register and moves by at most one per cycle. An entry freed in a cycle can be allocated from the next cycle on.
+
+Read data
+~~~~~~~~~
+
+Data comes from the banks (hits), the fill slots (read targets of a fill) and the WBB (read hits on a buffered line). Each source is a valid/ready port carrying ``read_data_t``, and one line per cycle is taken over all three in round-robin order. The ready outputs depend on the valid inputs. A fill with the error flag set makes its entry return SLVERR with zero data, and nothing is written to the buffer. A prefetch acknowledge from the tag pipeline makes its entry return one OKAY beat with zero data, also without a buffer write.
+
+A line whose entry heads its chain goes straight to the R path (the bypass) when no buffer read is in flight and at most one beat is waiting in the path. An unloaded hit taken in cycle c is therefore valid on R in cycle c+1. Any other line is read back from the buffer at its tracker index when the entry issues.
+
+The bypass decision is the tight path of the unit, so we keep the source pick out of it as far as we can. The tracker looks up the head bit, ID and partition of the line offered by each source in parallel, and the pick only selects among the three results. Every line without an error is written to the buffer, also when it takes the bypass, because the write enable then does not wait for the decision and a bypassed entry never reads its line back.
+
+R path
+~~~~~~
+
+An eligible entry is a valid chain head with its data present that has beats left to issue. One eligible entry is picked per cycle in round-robin order over the 128 entries, starting after the entry picked last. The pick is a one-hot mask. We find it in two levels (the first of 16 groups of 8 entries, and the first entry in every group in parallel), and the ID, partition and beat count of the picked entry are selected with that mask. The mask of entries after the pick, which starts the next search, is formed from the one-hot in the same two levels. If its data is in the buffer, the buffer is read in that cycle, and the next cycle the beat moves to the R register, or to a two-beat skid buffer behind it when the R register is busy. RVALID and the payload are held until RREADY.
+
+The path holds at most three beats, counted from issue to the R handshake. Issue needs fewer than three, and a bypass also needs fewer than two and no buffer read in flight. The count is a register, so neither decision depends on RREADY, and with RREADY held high the unit still sends one beat per cycle. The free skid entry is written in every cycle, so the enable of its 512 data bits comes from registers, and only the write pointer waits for the push.
+
+Normal reads return one beat with RLAST set. An entry allocated with the error flag (an AxLEN other than zero) needs no data. It returns AxLEN+1 SLVERR beats with zero data and RLAST on the last, and it waits for its turn in its ID chain like any other read. Between its beats, other chains can issue.
+
+Assertions
+~~~~~~~~~~
+
+The modules check that RVALID and the payload hold until RREADY, that the source inputs hold while waiting, that at most one source is taken per cycle, that an allocation never lands on a valid entry or a partition without ``o_part_ok``, that the registered ``o_part_ok`` and the registered sum agree with the rule worked out from the counts, that at most one entry is the tail of an ID, that data arrives only for an entry waiting for it, and that the path count matches its registers. A check model keeps the allocation order of every entry and asserts that no beat is issued while an older read of its ID has not issued.
+
+Unit test
+~~~~~~~~~
+
+The testbench in ``dv/unit/responses`` runs the unit in Verilator against a small model of the ID order, the data and the allocation rule. Run ``make test`` there. It prints one line per test and ends with the pass and fail counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it shows
+   * - ``unloaded_hit``
+     - Data taken from each source in cycle c is valid on R in cycle c+1
+   * - ``id_order``
+     - A hit of another ID passes a miss, a hit of the same ID waits, and an error fill returns SLVERR
+   * - ``error_burst``
+     - A four-beat error read waits behind an older read of its ID and holds back a younger one
+   * - ``prefetch``
+     - Prefetch completions return zero data in ID order
+   * - ``stream_rate``
+     - 96 buffered beats, 64 on one ID, leave in at most 98 cycles
+   * - ``part_limits``
+     - One partition stops at 68 entries, the others still reach their four
+   * - ``random``
+     - Six seeds with random IDs, partitions, sources, errors, prefetches and RREADY

@@ -1,0 +1,393 @@
+// The read tracker holds every outstanding upstream read from acceptance to its last R beat.
+// Reads with the same ID form a chain, and only the head of a chain may issue. The head moves
+// to the next read once the last beat of the old head has entered the in-order R path, and
+// one eligible head is picked per cycle in round-robin order. Entries are picked and updated
+// as one-hot masks, and every search over the 128 entries runs as 16 groups of 8.
+module crl_read_tracker
+  import crl_pkg::*;
+#(
+    parameter int unsigned LOOKUPS = 3
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Allocation at acceptance
+    input  logic                       i_alloc_valid,
+    input  tracker_alloc_t             i_alloc,
+    output tracker_idx_t               o_free_index,
+    output logic           [PARTS-1:0] o_part_ok,
+
+    // Chain state of the lines the sources offer
+    input  tracker_idx_t               i_lookup_index[LOOKUPS],
+    output logic         [LOOKUPS-1:0] o_lookup_head,
+    output axi_id_t                    o_lookup_id   [LOOKUPS],
+    output part_t                      o_lookup_part [LOOKUPS],
+
+    // Data and prefetch completion
+    input logic         i_data_valid,
+    input tracker_idx_t i_data_tracker,
+    input logic         i_data_error,
+    input logic         i_data_bypass,
+    input logic         i_prefetch_ack_valid,
+    input tracker_idx_t i_prefetch_ack,
+
+    // Beat issue into the R path
+    input  logic         i_issue_enable,
+    output logic         o_issue_valid,
+    output tracker_idx_t o_issue_index,
+    output axi_id_t      o_issue_id,
+    output part_t        o_issue_part,
+    output logic         o_issue_last,
+    output logic         o_issue_zero,
+    output logic         o_issue_error,
+
+    // Last beat taken on R
+    input logic         i_free_valid,
+    input tracker_idx_t i_free_index,
+    input part_t        i_free_part
+);
+
+  localparam int unsigned COUNT_W = TRACKER_W + 1;
+  localparam int unsigned UNMET_SUM_W = $clog2(PARTS * TRACKER_PART_MIN + 1);
+  localparam logic [COUNT_W-1:0] PART_MIN = COUNT_W'(TRACKER_PART_MIN);
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUPS = TRACKERS / GROUP;
+
+  // Lowest set bit as a one-hot mask. The group is found first, and the bit within every
+  // group in parallel, so the depth grows with log2 of the entry count.
+  function automatic tracker_mask_t lowest_set(input tracker_mask_t mask);
+    logic [GROUPS-1:0] group_any;
+    logic [GROUPS-1:0] group_first;
+    logic [ GROUP-1:0] member;
+    for (int g = 0; g < GROUPS; g++) group_any[g] = |mask[g*GROUP+:GROUP];
+    for (int g = 0; g < GROUPS; g++) begin
+      group_first[g] = group_any[g] && ((group_any & GROUPS'((1 << g) - 1)) == '0);
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      member = mask[g*GROUP+:GROUP];
+      for (int i = 0; i < GROUP; i++) begin
+        lowest_set[g*GROUP+i] = group_first[g] && member[i] &&
+            ((member & GROUP'((1 << i) - 1)) == '0);
+      end
+    end
+  endfunction
+
+  // Entries strictly above the one-hot bit, in the same two levels
+  function automatic tracker_mask_t above(input tracker_mask_t onehot);
+    logic [GROUPS-1:0] group_hit;
+    logic [ GROUP-1:0] member;
+    for (int g = 0; g < GROUPS; g++) group_hit[g] = |onehot[g*GROUP+:GROUP];
+    for (int g = 0; g < GROUPS; g++) begin
+      member = onehot[g*GROUP+:GROUP];
+      for (int i = 0; i < GROUP; i++) begin
+        above[g*GROUP+i] = ((group_hit & GROUPS'((1 << g) - 1)) != '0) ||
+            ((member & GROUP'((1 << i) - 1)) != '0);
+      end
+    end
+  endfunction
+
+  function automatic tracker_idx_t index_of(input tracker_mask_t onehot);
+    tracker_mask_t column;
+    for (int k = 0; k < TRACKER_W; k++) begin
+      for (int e = 0; e < TRACKERS; e++) column[e] = ((e >> k) & 1) != 0;
+      index_of[k] = |(onehot & column);
+    end
+  endfunction
+
+  // Entry state
+  tracker_mask_t                   valid_r;
+  tracker_mask_t                   head_r;
+  tracker_mask_t                   ready_r;
+  tracker_mask_t                   zero_r;
+  tracker_mask_t                   error_r;
+  tracker_mask_t                   issued_r;
+  tracker_mask_t                   linked_r;
+  tracker_mask_t                   last_r;
+  tracker_mask_t                   rotate_mask_r;
+  axi_id_t                         id_r          [TRACKERS];
+  part_t                           part_r        [TRACKERS];
+  logic          [      LEN_W-1:0] beats_r       [TRACKERS];
+  tracker_idx_t                    next_r        [TRACKERS];
+
+  // Allocation limits
+  logic          [    COUNT_W-1:0] held_r        [   PARTS];
+  logic          [    COUNT_W-1:0] free_count_r;
+  logic          [UNMET_SUM_W-1:0] unmet_sum_r;
+  logic          [      PARTS-1:0] part_ok_r;
+
+  // Free entry
+  tracker_mask_t                   free_onehot;
+  tracker_mask_t                   alloc_onehot;
+
+  always_comb begin
+    free_onehot  = lowest_set(~valid_r);
+    alloc_onehot = i_alloc_valid ? free_onehot : '0;
+    o_free_index = index_of(free_onehot);
+  end
+
+  // Chain state for each source
+  always_comb begin
+    for (int k = 0; k < LOOKUPS; k++) begin
+      o_lookup_head[k] = head_r[i_lookup_index[k]];
+      o_lookup_id[k]   = id_r[i_lookup_index[k]];
+      o_lookup_part[k] = part_r[i_lookup_index[k]];
+    end
+  end
+
+  // Issue pick
+  tracker_mask_t             eligible;
+  tracker_mask_t             eligible_upper;
+  tracker_mask_t             issue_onehot;
+  logic                      issue_fire;
+  logic                      issue_last;
+  logic                      issue_linked;
+  axi_id_t                   issue_id;
+  part_t                     issue_part;
+  logic          [LEN_W-1:0] issue_beats;
+  tracker_idx_t              issue_next;
+
+  always_comb begin
+    eligible       = valid_r & head_r & ready_r & ~issued_r;
+    eligible_upper = eligible & rotate_mask_r;
+    issue_onehot   = (eligible_upper != '0) ? lowest_set(eligible_upper) : lowest_set(eligible);
+    issue_fire     = i_issue_enable && (eligible != '0);
+    issue_last     = |(issue_onehot & last_r);
+    issue_linked   = |(issue_onehot & linked_r);
+
+    issue_id       = '0;
+    issue_part     = '0;
+    issue_beats    = '0;
+    issue_next     = '0;
+    for (int e = 0; e < TRACKERS; e++) begin
+      issue_id |= issue_onehot[e] ? id_r[e] : '0;
+      issue_part |= issue_onehot[e] ? part_r[e] : '0;
+      issue_beats |= issue_onehot[e] ? beats_r[e] : '0;
+      issue_next |= issue_onehot[e] ? next_r[e] : '0;
+    end
+  end
+
+  assign o_issue_valid = issue_fire;
+  assign o_issue_index = index_of(issue_onehot);
+  assign o_issue_id    = issue_id;
+  assign o_issue_part  = issue_part;
+  assign o_issue_last  = issue_last;
+  assign o_issue_zero  = |(issue_onehot & zero_r);
+  assign o_issue_error = |(issue_onehot & error_r);
+
+  // Completions
+  tracker_mask_t data_onehot;
+  tracker_mask_t ack_onehot;
+  tracker_mask_t release_onehot;
+  tracker_mask_t bypass_onehot;
+  tracker_mask_t issued_onehot;
+
+  always_comb begin
+    data_onehot    = i_data_valid ? tracker_mask_t'(1) << i_data_tracker : '0;
+    ack_onehot     = i_prefetch_ack_valid ? tracker_mask_t'(1) << i_prefetch_ack : '0;
+    release_onehot = i_free_valid ? tracker_mask_t'(1) << i_free_index : '0;
+    bypass_onehot  = i_data_bypass ? data_onehot : '0;
+    issued_onehot  = (issue_fire && issue_last) ? issue_onehot : '0;
+  end
+
+  // Chain tail of the new ID. At most one entry per ID is valid, not issued and not linked.
+  tracker_mask_t tail_hit;
+  logic          alloc_link;
+
+  always_comb begin
+    for (int e = 0; e < TRACKERS; e++) begin
+      tail_hit[e] = valid_r[e] && !issued_r[e] && !linked_r[e] && (id_r[e] == i_alloc.id);
+    end
+    alloc_link = i_alloc_valid && ((tail_hit & ~issued_onehot & ~bypass_onehot) != '0);
+  end
+
+  // Head hand-over
+  tracker_mask_t pass_onehot;
+  logic          bypass_linked;
+  tracker_idx_t  bypass_next;
+
+  always_comb begin
+    bypass_linked = |(data_onehot & linked_r);
+    bypass_next   = '0;
+    for (int e = 0; e < TRACKERS; e++) bypass_next |= data_onehot[e] ? next_r[e] : '0;
+    pass_onehot = '0;
+    if (issue_fire && issue_last && issue_linked) pass_onehot |= tracker_mask_t'(1) << issue_next;
+    if (i_data_bypass && bypass_linked) pass_onehot |= tracker_mask_t'(1) << bypass_next;
+  end
+
+  // Control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r       <= '0;
+      head_r        <= '0;
+      ready_r       <= '0;
+      zero_r        <= '0;
+      error_r       <= '0;
+      issued_r      <= '0;
+      linked_r      <= '0;
+      last_r        <= '0;
+      rotate_mask_r <= '0;
+    end else begin
+      valid_r <= (valid_r | alloc_onehot) & ~release_onehot;
+      head_r <= (head_r & ~alloc_onehot) | (alloc_link ? '0 : alloc_onehot) | pass_onehot;
+      ready_r <= (ready_r & ~alloc_onehot) | (i_alloc.error ? alloc_onehot : '0) | data_onehot |
+          ack_onehot;
+      zero_r <= (zero_r & ~(alloc_onehot | data_onehot)) | (i_alloc.error ? alloc_onehot : '0) |
+          (i_data_error ? data_onehot : '0) | ack_onehot;
+      error_r <= (error_r & ~(alloc_onehot | data_onehot | ack_onehot)) |
+          (i_alloc.error ? alloc_onehot : '0) | (i_data_error ? data_onehot : '0);
+      issued_r <= (issued_r & ~alloc_onehot) | bypass_onehot | issued_onehot;
+      linked_r <= (linked_r & ~alloc_onehot) | (alloc_link ? tail_hit : '0);
+
+      // Single-beat reads start on their last beat, error bursts when one beat is left
+      last_r <= (last_r & ~alloc_onehot) |
+          ((!i_alloc.error || i_alloc.len == '0) ? alloc_onehot : '0) |
+          ((issue_fire && !issue_last && issue_beats == LEN_W'(1)) ? issue_onehot : '0);
+
+      if (issue_fire) rotate_mask_r <= above(issue_onehot);
+    end
+  end
+
+  // Entry payload
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < TRACKERS; e++) begin
+      if (alloc_onehot[e]) begin
+        id_r[e]    <= i_alloc.id;
+        part_r[e]  <= i_alloc.part;
+        beats_r[e] <= i_alloc.error ? i_alloc.len : '0;
+      end
+      if (issue_fire && !issue_last && issue_onehot[e]) beats_r[e] <= issue_beats - 1'b1;
+      if (alloc_link && tail_hit[e]) next_r[e] <= o_free_index;
+    end
+  end
+
+  // Allocation limits, registered from the counts of the next cycle so that ARREADY does not
+  // wait for the sum over the partitions
+  logic [PARTS-1:0] alloc_part;
+  logic [PARTS-1:0] release_part;
+  logic [COUNT_W-1:0] held_nxt[PARTS];
+  logic [COUNT_W-1:0] free_count_nxt;
+  logic [UNMET_SUM_W-1:0] unmet_sum_nxt;
+  logic unmet_down;
+  logic unmet_up;
+
+  always_comb begin
+    unmet_down = 1'b0;
+    unmet_up   = 1'b0;
+    for (int p = 0; p < PARTS; p++) begin
+      alloc_part[p] = i_alloc_valid && (i_alloc.part == part_t'(p));
+      release_part[p] = i_free_valid && (i_free_part == part_t'(p));
+      held_nxt[p] = held_r[p] + COUNT_W'(alloc_part[p]) - COUNT_W'(release_part[p]);
+      if (alloc_part[p] && !release_part[p] && held_r[p] < PART_MIN) unmet_down = 1'b1;
+      if (release_part[p] && !alloc_part[p] && held_r[p] <= PART_MIN) unmet_up = 1'b1;
+    end
+    free_count_nxt = free_count_r + COUNT_W'(i_free_valid) - COUNT_W'(i_alloc_valid);
+    unmet_sum_nxt  = unmet_sum_r + UNMET_SUM_W'(unmet_up) - UNMET_SUM_W'(unmet_down);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_count_r <= COUNT_W'(TRACKERS);
+      unmet_sum_r  <= UNMET_SUM_W'(PARTS * TRACKER_PART_MIN);
+      part_ok_r    <= '1;
+      for (int p = 0; p < PARTS; p++) held_r[p] <= '0;
+    end else begin
+      free_count_r <= free_count_nxt;
+      unmet_sum_r  <= unmet_sum_nxt;
+      for (int p = 0; p < PARTS; p++) begin
+        held_r[p] <= held_nxt[p];
+        part_ok_r[p] <= (free_count_nxt != '0) &&
+            ((held_nxt[p] < PART_MIN) || (free_count_nxt > COUNT_W'(unmet_sum_nxt)));
+      end
+    end
+  end
+
+  assign o_part_ok = part_ok_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Allocation order per entry, kept for the order check only
+  logic         [           31:0] alloc_count_r;
+  logic         [           31:0] alloc_seq_r          [TRACKERS];
+  logic                           issue_older_pending;
+  logic                           bypass_older_pending;
+  tracker_idx_t                   issue_index;
+  logic         [UNMET_SUM_W-1:0] unmet_sum_check;
+  logic         [      PARTS-1:0] part_ok_check;
+
+  assign issue_index = o_issue_index;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) alloc_count_r <= '0;
+    else if (i_alloc_valid) alloc_count_r <= alloc_count_r + 1'b1;
+    if (i_alloc_valid) alloc_seq_r[o_free_index] <= alloc_count_r;
+  end
+
+  always_comb begin
+    issue_older_pending  = 1'b0;
+    bypass_older_pending = 1'b0;
+    for (int e = 0; e < TRACKERS; e++) begin
+      if (valid_r[e] && !issued_r[e] && (id_r[e] == id_r[issue_index]) &&
+          (alloc_seq_r[e] < alloc_seq_r[issue_index])) begin
+        issue_older_pending = 1'b1;
+      end
+      if (valid_r[e] && !issued_r[e] && (id_r[e] == id_r[i_data_tracker]) &&
+          (alloc_seq_r[e] < alloc_seq_r[i_data_tracker])) begin
+        bypass_older_pending = 1'b1;
+      end
+    end
+  end
+
+  // The rule itself, worked out from the registered counts
+  always_comb begin
+    unmet_sum_check = '0;
+    for (int p = 0; p < PARTS; p++) begin
+      if (held_r[p] < PART_MIN) unmet_sum_check += UNMET_SUM_W'(PART_MIN - held_r[p]);
+    end
+    for (int p = 0; p < PARTS; p++) begin
+      part_ok_check[p] = (free_count_r != '0) &&
+          ((held_r[p] < PART_MIN) || (free_count_r > COUNT_W'(unmet_sum_check)));
+    end
+  end
+
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !valid_r[o_free_index]);
+  a_alloc_allowed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> o_part_ok[i_alloc.part]);
+  a_part_ok_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      unmet_sum_r == unmet_sum_check && part_ok_r == part_ok_check);
+  a_alloc_single_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_valid && !i_alloc.error |-> i_alloc.len == '0);
+  a_one_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tail_hit));
+  a_last_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_fire |-> issue_last == (issue_beats == '0));
+  a_data_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_data_valid |-> valid_r[i_data_tracker] && !ready_r[i_data_tracker]);
+  a_prefetch_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_prefetch_ack_valid |-> valid_r[i_prefetch_ack] && !ready_r[i_prefetch_ack]);
+  a_one_completion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_data_valid && i_prefetch_ack_valid |-> i_data_tracker != i_prefetch_ack);
+  a_bypass_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_data_bypass |-> i_data_valid && head_r[i_data_tracker]);
+  a_free_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_free_valid |-> valid_r[i_free_index] && issued_r[i_free_index]);
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      free_count_r == COUNT_W'(TRACKERS - $countones(
+      valid_r
+  )));
+  a_issue_in_id_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_fire |-> !issue_older_pending);
+  a_bypass_in_id_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_data_bypass |-> !bypass_older_pending);
+`endif
+
+endmodule

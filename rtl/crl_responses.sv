@@ -1,0 +1,311 @@
+// The response unit returns read data on the upstream R channel in ID order.
+// Lines from the banks, the fill slots and the WBB are taken one per cycle, and a line whose
+// entry heads its ID chain while the R path is nearly empty goes straight to the R output.
+// Any other line is read back from the response buffer when its entry issues.
+// Issued beats pass a buffer read stage, the R register and a two-beat skid buffer.
+module crl_responses
+  import crl_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Tracker allocation
+    input  logic                       i_alloc_valid,
+    input  tracker_alloc_t             i_alloc,
+    output tracker_idx_t               o_free_index,
+    output logic           [PARTS-1:0] o_part_ok,
+
+    // Prefetch completion
+    input logic         i_prefetch_ack_valid,
+    input tracker_idx_t i_prefetch_ack,
+
+    // Read data sources
+    input  logic       i_bank_valid,
+    input  read_data_t i_bank,
+    output logic       o_bank_ready,
+    input  logic       i_fill_valid,
+    input  read_data_t i_fill,
+    output logic       o_fill_ready,
+    input  logic       i_wbb_valid,
+    input  read_data_t i_wbb,
+    output logic       o_wbb_ready,
+
+    // Upstream read data
+    output logic                o_s_rvalid,
+    input  logic                i_s_rready,
+    output logic [AXI_ID_W-1:0] o_s_rid,
+    output logic [  DATA_W-1:0] o_s_rdata,
+    output logic [         1:0] o_s_rresp,
+    output logic                o_s_rlast
+);
+
+  localparam int unsigned SOURCES = 3;
+  localparam int unsigned SKID_DEPTH = 2;
+  localparam int unsigned PATH_DEPTH = 1 + SKID_DEPTH;
+  localparam int unsigned PATH_W = $clog2(PATH_DEPTH + 1);
+
+  // Source pick
+  logic         [SOURCES-1:0] source_valid;
+  logic         [SOURCES-1:0] source_upper_r;
+  logic         [SOURCES-1:0] source_first;
+  logic         [SOURCES-1:0] source_first_upper;
+  logic         [SOURCES-1:0] source_grant;
+  read_data_t                 source_data        [SOURCES];
+  tracker_idx_t               source_tracker     [SOURCES];
+  read_data_t                 arrival;
+  logic                       arrival_valid;
+
+  assign source_valid   = {i_wbb_valid, i_fill_valid, i_bank_valid};
+  assign source_data[0] = i_bank;
+  assign source_data[1] = i_fill;
+  assign source_data[2] = i_wbb;
+
+  // Round robin, with source_upper_r marking the sources after the last one taken
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      source_first[s] = source_valid[s] && ((source_valid & SOURCES'((1 << s) - 1)) == '0);
+      source_first_upper[s] = source_valid[s] && source_upper_r[s] &&
+          ((source_valid & source_upper_r & SOURCES'((1 << s) - 1)) == '0);
+    end
+    source_grant = ((source_valid & source_upper_r) != '0) ? source_first_upper : source_first;
+    arrival_valid = |source_valid;
+
+    arrival = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      source_tracker[s] = source_data[s].tracker;
+      arrival |= source_grant[s] ? source_data[s] : '0;
+    end
+  end
+
+  assign o_bank_ready = source_grant[0];
+  assign o_fill_ready = source_grant[1];
+  assign o_wbb_ready  = source_grant[2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      source_upper_r <= '0;
+    end else if (arrival_valid) begin
+      for (int s = 0; s < SOURCES; s++) begin
+        source_upper_r[s] <= (source_grant & SOURCES'((1 << s) - 1)) != '0;
+      end
+    end
+  end
+
+  // Output path
+  r_beat_t                    out_r;
+  logic                       out_valid_r;
+  r_beat_t                    skid_r          [SKID_DEPTH];
+  logic         [        1:0] skid_count_r;
+  logic                       skid_read_r;
+  logic                       skid_write_r;
+  logic                       pop;
+  logic                       out_load;
+  logic                       skid_push;
+  logic                       skid_pop;
+
+  // Tracker
+  logic                       path_inflight_r;
+  logic         [ PATH_W-1:0] path_count_r;
+  logic                       bypass_room;
+  logic                       bypass;
+  logic         [SOURCES-1:0] lookup_head;
+  axi_id_t                    lookup_id       [   SOURCES];
+  part_t                      lookup_part     [   SOURCES];
+  axi_id_t                    data_id;
+  part_t                      data_part;
+  logic                       issue_enable;
+  logic                       issue_valid;
+  tracker_idx_t               issue_index;
+  axi_id_t                    issue_id;
+  part_t                      issue_part;
+  logic                       issue_last;
+  logic                       issue_zero;
+  logic                       issue_error;
+  logic                       free_valid;
+
+  // The path holds at most PATH_DEPTH beats, counted from issue, so a beat read from the
+  // buffer always finds room in the cycle its RAM data is valid.
+  assign issue_enable = (path_count_r < PATH_W'(PATH_DEPTH));
+  assign bypass_room  = !path_inflight_r && (path_count_r < PATH_W'(PATH_DEPTH - 1));
+
+  // The chain state of every source is looked up before the pick, so that the bypass
+  // decision waits for the pick only at its last gate.
+  always_comb begin
+    data_id   = '0;
+    data_part = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      data_id |= source_grant[s] ? lookup_id[s] : '0;
+      data_part |= source_grant[s] ? lookup_part[s] : '0;
+    end
+    bypass = bypass_room && ((source_grant & lookup_head) != '0);
+  end
+
+  crl_read_tracker #(
+      .LOOKUPS(SOURCES)
+  ) u_tracker (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_alloc_valid       (i_alloc_valid),
+      .i_alloc             (i_alloc),
+      .o_free_index        (o_free_index),
+      .o_part_ok           (o_part_ok),
+      .i_lookup_index      (source_tracker),
+      .o_lookup_head       (lookup_head),
+      .o_lookup_id         (lookup_id),
+      .o_lookup_part       (lookup_part),
+      .i_data_valid        (arrival_valid),
+      .i_data_tracker      (arrival.tracker),
+      .i_data_error        (arrival.error),
+      .i_data_bypass       (bypass),
+      .i_prefetch_ack_valid(i_prefetch_ack_valid),
+      .i_prefetch_ack      (i_prefetch_ack),
+      .i_issue_enable      (issue_enable),
+      .o_issue_valid       (issue_valid),
+      .o_issue_index       (issue_index),
+      .o_issue_id          (issue_id),
+      .o_issue_part        (issue_part),
+      .o_issue_last        (issue_last),
+      .o_issue_zero        (issue_zero),
+      .o_issue_error       (issue_error),
+      .i_free_valid        (free_valid),
+      .i_free_index        (out_r.tracker),
+      .i_free_part         (out_r.part)
+  );
+
+  // Response buffer
+  // A line is written even when it takes the bypass, because its entry never reads it back
+  // and the write enable then does not wait for the bypass decision.
+  line_data_t buffer_rdata;
+
+  crl_ram_1r1w #(
+      .DEPTH(TRACKERS),
+      .WIDTH(DATA_W)
+  ) u_buffer (
+      .i_clk    (i_clk),
+      .i_rd_en  (issue_valid && !issue_zero),
+      .i_rd_addr(issue_index),
+      .o_rd_data(buffer_rdata),
+      .i_wr_en  (arrival_valid && !arrival.error),
+      .i_wr_addr(arrival.tracker),
+      .i_wr_data(arrival.data),
+      .i_wr_mask({DATA_W{1'b1}})
+  );
+
+  // Buffer read stage
+  r_beat_t inflight_r;
+  logic    inflight_zero_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      path_inflight_r <= 1'b0;
+    end else begin
+      path_inflight_r <= issue_valid;
+    end
+  end
+
+  // Loaded every cycle and looked at only with path_inflight_r set
+  always_ff @(posedge i_clk) begin
+    inflight_r.tracker <= issue_index;
+    inflight_r.part    <= issue_part;
+    inflight_r.id      <= issue_id;
+    inflight_r.resp    <= issue_error ? RESP_SLVERR : RESP_OKAY;
+    inflight_r.last    <= issue_last;
+    inflight_r.data    <= '0;
+    inflight_zero_r    <= issue_zero;
+  end
+
+  // Beat into the output path
+  logic    push_valid;
+  r_beat_t push_beat;
+
+  always_comb begin
+    push_valid = path_inflight_r || bypass;
+    if (path_inflight_r) begin
+      push_beat      = inflight_r;
+      push_beat.data = inflight_zero_r ? '0 : buffer_rdata;
+    end else begin
+      push_beat.tracker = arrival.tracker;
+      push_beat.part    = data_part;
+      push_beat.id      = data_id;
+      push_beat.resp    = arrival.error ? RESP_SLVERR : RESP_OKAY;
+      push_beat.last    = 1'b1;
+      push_beat.data    = arrival.error ? '0 : arrival.data;
+    end
+  end
+
+  // R register and skid buffer
+  always_comb begin
+    pop       = out_valid_r && i_s_rready;
+    out_load  = !out_valid_r || pop;
+    skid_pop  = out_load && (skid_count_r != '0);
+    skid_push = push_valid && !(out_load && (skid_count_r == '0));
+  end
+
+  assign free_valid = pop && out_r.last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r  <= 1'b0;
+      skid_count_r <= '0;
+      skid_read_r  <= 1'b0;
+      skid_write_r <= 1'b0;
+      path_count_r <= '0;
+    end else begin
+      if (out_load) out_valid_r <= skid_pop || push_valid;
+      if (skid_pop) skid_read_r <= !skid_read_r;
+      if (skid_push) skid_write_r <= !skid_write_r;
+      skid_count_r <= skid_count_r + 2'(skid_push) - 2'(skid_pop);
+      path_count_r <= path_count_r + PATH_W'(issue_valid) + PATH_W'(bypass) - PATH_W'(pop);
+    end
+  end
+
+  // The free skid entry takes every beat, pushed or not, so its enable comes from registers
+  // only. Only the write pointer waits for the push.
+  always_ff @(posedge i_clk) begin
+    if (out_load) out_r <= (skid_count_r != '0) ? skid_r[skid_read_r] : push_beat;
+    if (skid_count_r != 2'(SKID_DEPTH)) skid_r[skid_write_r] <= push_beat;
+  end
+
+  assign o_s_rvalid = out_valid_r;
+  assign o_s_rid    = out_r.id;
+  assign o_s_rdata  = out_r.data;
+  assign o_s_rresp  = out_r.resp;
+  assign o_s_rlast  = out_r.last;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_r_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_s_rvalid && !i_s_rready |=> o_s_rvalid && $stable(
+      {o_s_rid, o_s_rdata, o_s_rresp, o_s_rlast}
+  ));
+  a_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_bank_ready, o_fill_ready, o_wbb_ready}
+  ));
+  a_bank_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_bank_valid && !o_bank_ready |=> i_bank_valid && $stable(
+      i_bank
+  ));
+  a_fill_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fill_valid && !o_fill_ready |=> i_fill_valid && $stable(
+      i_fill
+  ));
+  a_wbb_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wbb_valid && !o_wbb_ready |=> i_wbb_valid && $stable(
+      i_wbb
+  ));
+  a_path_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      path_count_r == PATH_W'(path_inflight_r) + PATH_W'(out_valid_r) + PATH_W'(skid_count_r));
+  a_skid_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      skid_push |-> skid_count_r < 2'(SKID_DEPTH) || skid_pop);
+  a_bypass_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass |-> !path_inflight_r);
+`endif
+
+endmodule
