@@ -1,0 +1,545 @@
+// Write-back buffer
+//
+// Sixteen entries hold dirty victims, no-allocate writes and write-through bytes of error fills until
+// memory has acknowledged them. Entries drain oldest first, and a line never has two writes in flight
+// downstream. The tag pipeline reads, merges into and cancels entries that hold their data, and those
+// commands win over the drain on the same entry in the same cycle.
+module crl_wbb
+  import crl_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_init_done,
+
+    // Tag pipeline commands and status
+    input  logic                    i_cmd_valid,
+    input  wbb_cmd_t                i_cmd,
+    output wbb_status_t             o_status    [WBB_ENTRIES],
+    output logic                    o_free_any,
+    output wbb_idx_t                o_free_index,
+    output logic        [PARTS-1:0] o_part_ok,
+
+    // Wake-ups for waiting requests
+    output logic [WBB_ENTRIES-1:0] o_wake,
+    output logic [WBB_ENTRIES-1:0] o_freed,
+
+    // Victim data from the banks
+    input  logic         i_victim_valid,
+    input  victim_data_t i_victim,
+    output logic         o_victim_ready,
+
+    // Write-through of error fills
+    input  logic           i_wt_valid,
+    input  write_through_t i_wt,
+    output logic           o_wt_ready,
+
+    // Read hits to the responses
+    output logic       o_rdata_valid,
+    output read_data_t o_rdata,
+    input  logic       i_rdata_ready,
+
+    // Downstream write channels
+    output logic                o_m_awvalid,
+    input  logic                i_m_awready,
+    output logic [MEM_ID_W-1:0] o_m_awid,
+    output logic [  ADDR_W-1:0] o_m_awaddr,
+    output logic                o_m_wvalid,
+    input  logic                i_m_wready,
+    output logic [  DATA_W-1:0] o_m_wdata,
+    output logic [  STRB_W-1:0] o_m_wstrb,
+    input  logic                i_m_bvalid,
+    output logic                o_m_bready,
+    input  logic [MEM_ID_W-1:0] i_m_bid,
+    input  logic [         1:0] i_m_bresp,
+
+    // Write error for the error registers
+    output logic       o_werr_valid,
+    output line_addr_t o_werr_line
+);
+
+  localparam int unsigned READ_QUEUE_DEPTH = 4;
+  localparam int unsigned READ_COUNT_W = $clog2(READ_QUEUE_DEPTH + 1);
+  localparam int unsigned PART_COUNT_W = $clog2(WBB_ENTRIES + 1);
+
+  // Entry state
+  wbb_state_e                                  state_r          [     WBB_ENTRIES];
+  wbb_state_e                                  state_nxt        [     WBB_ENTRIES];
+  line_addr_t                                  line_r           [     WBB_ENTRIES];
+  part_t                                       part_r           [     WBB_ENTRIES];
+  line_strb_t                                  strb_r           [     WBB_ENTRIES];
+  logic         [             WBB_ENTRIES-1:0] blocked_r;
+  logic         [             WBB_ENTRIES-1:0] blocked_nxt;
+  logic         [             WBB_ENTRIES-1:0] older_r          [     WBB_ENTRIES];
+  logic         [             WBB_ENTRIES-1:0] older_nxt        [     WBB_ENTRIES];
+
+  // Read queue towards the responses
+  read_data_t                                  read_queue_r     [READ_QUEUE_DEPTH];
+  logic         [            READ_COUNT_W-1:0] read_count_r;
+  logic         [$clog2(READ_QUEUE_DEPTH)-1:0] read_head_r;
+  logic         [$clog2(READ_QUEUE_DEPTH)-1:0] read_tail_r;
+  logic                                        read_pending_r;
+  tracker_idx_t                                read_tracker_r;
+  logic                                        read_full_r;
+  logic                                        read_full_nxt;
+
+  // Drain pipeline
+  logic                                        launch_pending_r;
+  wbb_idx_t                                    launch_entry_r;
+  logic                                        aw_valid_r;
+  wbb_idx_t                                    aw_entry_r;
+  line_addr_t                                  aw_line_r;
+  logic                                        w_valid_r;
+  line_data_t                                  w_data_r;
+  line_strb_t                                  w_strb_r;
+
+  // Data RAM ports
+  logic                                        ram_rd_en;
+  wbb_idx_t                                    ram_rd_addr;
+  line_data_t                                  ram_rd_data;
+  logic                                        ram_wr_en;
+  wbb_idx_t                                    ram_wr_addr;
+  line_data_t                                  ram_wr_data;
+  line_data_t                                  ram_wr_mask;
+
+  // Command decode
+  logic                                        cmd_alloc;
+  logic                                        cmd_merge;
+  logic                                        cmd_cancel;
+  logic                                        cmd_read;
+  logic                                        cmd_writes_ram;
+  logic                                        cmd_touches      [     WBB_ENTRIES];
+
+  assign cmd_alloc      = i_cmd_valid && i_cmd.alloc;
+  assign cmd_merge      = i_cmd_valid && i_cmd.action == WBB_MERGE;
+  assign cmd_cancel     = i_cmd_valid && i_cmd.action == WBB_CANCEL;
+  assign cmd_read       = i_cmd_valid && i_cmd.action == WBB_READ;
+  assign cmd_writes_ram = cmd_merge || (cmd_alloc && i_cmd.alloc_data);
+
+  always_comb begin
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      cmd_touches[e] = i_cmd_valid && i_cmd.action != WBB_NONE && i_cmd.action_entry == wbb_idx_t'(e);
+    end
+  end
+
+  // Allocation of the free entry
+  logic       wt_alloc;
+  logic       victim_write;
+  wbb_idx_t   alloc_entry;
+  logic       alloc_fire;
+  line_addr_t alloc_line;
+  part_t      alloc_part;
+
+  assign alloc_fire  = cmd_alloc || wt_alloc;
+  assign alloc_entry = o_free_index;
+  assign alloc_line  = cmd_alloc ? i_cmd.alloc_line : i_wt.line;
+  assign alloc_part  = cmd_alloc ? i_cmd.alloc_part : i_wt.part;
+
+  // Free entry and per-partition caps
+  logic [ WBB_ENTRIES-1:0] free_mask;
+  logic [PART_COUNT_W-1:0] part_count[PARTS];
+
+  always_comb begin
+    free_mask = '0;
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      free_mask[e] = state_r[e] == WBB_FREE;
+    end
+  end
+
+  always_comb begin
+    o_free_index = '0;
+    for (int e = WBB_ENTRIES - 1; e >= 0; e--) begin
+      if (free_mask[e]) begin
+        o_free_index = wbb_idx_t'(e);
+      end
+    end
+  end
+
+  assign o_free_any = |free_mask;
+
+  // Per-partition counts are kept in registers, so the cap check is a compare of registered values
+  logic [PART_COUNT_W-1:0] part_count_nxt[PARTS];
+  logic [PARTS-1:0] part_full_r;
+
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      part_count_nxt[p] = part_count[p];
+      if (alloc_fire && alloc_part == part_t'(p)) begin
+        part_count_nxt[p] = part_count_nxt[p] + 1'b1;
+      end
+      for (int e = 0; e < WBB_ENTRIES; e++) begin
+        if (o_freed[e] && part_r[e] == part_t'(p)) begin
+          part_count_nxt[p] = part_count_nxt[p] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < PARTS; p++) begin
+        part_count[p] <= '0;
+      end
+      part_full_r <= '0;
+    end else begin
+      for (int p = 0; p < PARTS; p++) begin
+        part_count[p]  <= part_count_nxt[p];
+        part_full_r[p] <= part_count_nxt[p] >= PART_COUNT_W'(WBB_PART_MAX);
+      end
+    end
+  end
+
+  assign o_part_ok = o_free_any ? ~part_full_r : '0;
+
+
+  // Status towards the tag pipeline
+  // A full read queue hides every entry's full flag, so read hits replay until the queue drains.
+  always_comb begin
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      o_status[e].state = state_r[e];
+      o_status[e].line  = line_r[e];
+      o_status[e].full  = &strb_r[e] && !read_full_r;
+    end
+  end
+
+  // Write-through allocation
+  // It takes the free entry only in a cycle where the tag pipeline neither allocates nor writes data.
+
+  assign victim_write = i_victim_valid && !cmd_writes_ram;
+  assign o_victim_ready = victim_write;
+  assign wt_alloc = i_wt_valid && o_free_any && !cmd_alloc && !cmd_writes_ram && !i_victim_valid;
+  assign o_wt_ready = wt_alloc;
+
+  // Drain selection
+  // The oldest entry holding data whose line has no write in flight is launched, unless the tag
+  // pipeline acts on it in this cycle or needs the RAM read port.
+  logic     [WBB_ENTRIES-1:0] drain_ready;
+  logic     [WBB_ENTRIES-1:0] drain_pick;
+  logic                       drain_fire;
+  wbb_idx_t                   drain_entry;
+  logic                       launch_slot_free;
+
+  assign launch_slot_free = !launch_pending_r && (!aw_valid_r || i_m_awready)
+      && (!w_valid_r || i_m_wready);
+
+  always_comb begin
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      drain_ready[e] = state_r[e] == WBB_DATA && !blocked_r[e] && !cmd_touches[e];
+    end
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      drain_pick[e] = drain_ready[e] && !(|(drain_ready & older_r[e]));
+    end
+  end
+
+  always_comb begin
+    drain_entry = '0;
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      if (drain_pick[e]) begin
+        drain_entry = wbb_idx_t'(e);
+      end
+    end
+  end
+
+  assign drain_fire = |drain_pick && !cmd_read && launch_slot_free && i_init_done;
+
+  // RAM port use
+  always_comb begin
+    ram_rd_en   = cmd_read || drain_fire;
+    ram_rd_addr = cmd_read ? i_cmd.action_entry : drain_entry;
+  end
+
+  always_comb begin
+    ram_wr_en   = 1'b0;
+    ram_wr_addr = '0;
+    ram_wr_data = '0;
+    ram_wr_mask = '0;
+    if (cmd_writes_ram) begin
+      ram_wr_en   = 1'b1;
+      ram_wr_addr = cmd_merge ? i_cmd.action_entry : o_free_index;
+      ram_wr_data = i_cmd.wdata.data;
+      for (int b = 0; b < STRB_W; b++) begin
+        ram_wr_mask[8*b+:8] = {8{i_cmd.wdata.strb[b]}};
+      end
+    end else if (i_victim_valid) begin
+      ram_wr_en   = 1'b1;
+      ram_wr_addr = i_victim.entry;
+      ram_wr_data = i_victim.data;
+      ram_wr_mask = '1;
+    end else if (wt_alloc) begin
+      ram_wr_en   = 1'b1;
+      ram_wr_addr = o_free_index;
+      ram_wr_data = i_wt.wdata.data;
+      for (int b = 0; b < STRB_W; b++) begin
+        ram_wr_mask[8*b+:8] = {8{i_wt.wdata.strb[b]}};
+      end
+    end
+  end
+
+  crl_ram_1r1w #(
+      .DEPTH(WBB_ENTRIES),
+      .WIDTH(DATA_W)
+  ) u_data (
+      .i_clk    (i_clk),
+      .i_rd_en  (ram_rd_en),
+      .i_rd_addr(ram_rd_addr),
+      .o_rd_data(ram_rd_data),
+      .i_wr_en  (ram_wr_en),
+      .i_wr_addr(ram_wr_addr),
+      .i_wr_data(ram_wr_data),
+      .i_wr_mask(ram_wr_mask)
+  );
+
+  // Write response
+  logic     b_fire;
+  wbb_idx_t b_entry;
+
+  assign o_m_bready = i_rst_n;
+  assign b_fire     = i_m_bvalid;
+  assign b_entry    = wbb_idx_t'(i_m_bid);
+
+  // Entry next state
+  always_comb begin
+    blocked_nxt = blocked_r;
+    o_wake      = '0;
+    o_freed     = '0;
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      state_nxt[e] = state_r[e];
+      older_nxt[e] = older_r[e];
+    end
+
+    // Victim data arrival
+    if (victim_write) begin
+      state_nxt[i_victim.entry] = WBB_DATA;
+      o_wake[i_victim.entry]    = 1'b1;
+    end
+
+    // Cancel by an overtaking full-line write
+    if (cmd_cancel) begin
+      state_nxt[i_cmd.action_entry] = WBB_FREE;
+      o_wake[i_cmd.action_entry]    = 1'b1;
+      o_freed[i_cmd.action_entry]   = 1'b1;
+      for (int e = 0; e < WBB_ENTRIES; e++) begin
+        if (state_r[e] != WBB_FREE && line_r[e] == line_r[i_cmd.action_entry]) begin
+          blocked_nxt[e] = 1'b0;
+        end
+      end
+    end
+
+    // Launch
+    if (drain_fire) begin
+      state_nxt[drain_entry] = WBB_SENT;
+      o_wake[drain_entry]    = 1'b1;
+    end
+
+    // Completion, which releases a later entry of the same line
+    if (b_fire) begin
+      state_nxt[b_entry] = WBB_FREE;
+      o_wake[b_entry]    = 1'b1;
+      o_freed[b_entry]   = 1'b1;
+      for (int e = 0; e < WBB_ENTRIES; e++) begin
+        if (state_r[e] != WBB_FREE && line_r[e] == line_r[b_entry]) begin
+          blocked_nxt[e] = 1'b0;
+        end
+      end
+    end
+
+    // Allocation
+    if (alloc_fire) begin
+      state_nxt[alloc_entry]   = (cmd_alloc && !i_cmd.alloc_data) ? WBB_RESERVED : WBB_DATA;
+      blocked_nxt[alloc_entry] = 1'b0;
+      for (int e = 0; e < WBB_ENTRIES; e++) begin
+        if (state_r[e] != WBB_FREE && line_r[e] == alloc_line && !(b_fire && b_entry == wbb_idx_t'(e))
+            && !(cmd_cancel && i_cmd.action_entry == wbb_idx_t'(e))) begin
+          blocked_nxt[alloc_entry] = 1'b1;
+        end
+      end
+      for (int e = 0; e < WBB_ENTRIES; e++) begin
+        older_nxt[alloc_entry][e] = state_r[e] != WBB_FREE;
+        older_nxt[e][alloc_entry] = 1'b0;
+      end
+    end
+
+    // The read queue draining lets every read hit try again
+    if (read_full_r && !read_full_nxt) begin
+      for (int e = 0; e < WBB_ENTRIES; e++) begin
+        if (state_r[e] == WBB_DATA || state_r[e] == WBB_SENT) begin
+          o_wake[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Entry registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int e = 0; e < WBB_ENTRIES; e++) begin
+        state_r[e] <= WBB_FREE;
+        older_r[e] <= '0;
+      end
+      blocked_r <= '0;
+    end else begin
+      for (int e = 0; e < WBB_ENTRIES; e++) begin
+        state_r[e] <= state_nxt[e];
+        older_r[e] <= older_nxt[e];
+      end
+      blocked_r <= blocked_nxt;
+    end
+  end
+
+  // Entry payload
+  always_ff @(posedge i_clk) begin
+    if (alloc_fire) begin
+      line_r[alloc_entry] <= alloc_line;
+      part_r[alloc_entry] <= alloc_part;
+      strb_r[alloc_entry] <= cmd_alloc ? (i_cmd.alloc_data ? i_cmd.wdata.strb : '0) : i_wt.wdata.strb;
+    end
+    if (cmd_merge) begin
+      strb_r[i_cmd.action_entry] <= strb_r[i_cmd.action_entry] | i_cmd.wdata.strb;
+    end
+    if (victim_write) begin
+      strb_r[i_victim.entry] <= '1;
+    end
+  end
+
+  // Read hits
+  // The RAM is read in the command cycle, so a later merge or reuse of the entry cannot change the
+  // bytes returned.
+  logic read_push;
+  logic read_pop;
+
+  assign read_push = read_pending_r;
+  assign read_pop = o_rdata_valid && i_rdata_ready;
+
+  // Space is judged on every read already accepted, so an accepted read always finds a queue entry
+  assign read_full_nxt = (read_count_r + READ_COUNT_W'(read_push) - READ_COUNT_W'(read_pop)
+      + READ_COUNT_W'(cmd_read)) >= READ_COUNT_W'(READ_QUEUE_DEPTH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_pending_r <= 1'b0;
+      read_count_r   <= '0;
+      read_head_r    <= '0;
+      read_tail_r    <= '0;
+      read_full_r    <= 1'b0;
+    end else begin
+      read_pending_r <= cmd_read;
+      if (read_push) begin
+        read_tail_r <= read_tail_r + 1'b1;
+      end
+      if (read_pop) begin
+        read_head_r <= read_head_r + 1'b1;
+      end
+      read_count_r <= read_count_r + READ_COUNT_W'(read_push) - READ_COUNT_W'(read_pop);
+      read_full_r  <= read_full_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_tracker_r <= i_cmd.tracker;
+    if (read_push) begin
+      read_queue_r[read_tail_r].tracker <= read_tracker_r;
+      read_queue_r[read_tail_r].error   <= 1'b0;
+      read_queue_r[read_tail_r].data    <= ram_rd_data;
+    end
+  end
+
+  assign o_rdata_valid = read_count_r != '0;
+  assign o_rdata       = read_queue_r[read_head_r];
+
+  // Launch pipeline: RAM read, then the AW and W registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      launch_pending_r <= 1'b0;
+      aw_valid_r       <= 1'b0;
+      w_valid_r        <= 1'b0;
+    end else begin
+      launch_pending_r <= drain_fire;
+      if (launch_pending_r) begin
+        aw_valid_r <= 1'b1;
+        w_valid_r  <= 1'b1;
+      end else begin
+        if (i_m_awready) begin
+          aw_valid_r <= 1'b0;
+        end
+        if (i_m_wready) begin
+          w_valid_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (drain_fire) begin
+      launch_entry_r <= drain_entry;
+    end
+    if (launch_pending_r) begin
+      aw_entry_r <= launch_entry_r;
+      aw_line_r  <= line_r[launch_entry_r];
+      w_data_r   <= ram_rd_data;
+      w_strb_r   <= strb_r[launch_entry_r];
+    end
+  end
+
+  assign o_m_awvalid = aw_valid_r;
+  assign o_m_awid    = MEM_ID_W'(aw_entry_r);
+  assign o_m_awaddr  = {aw_line_r, {OFFSET_W{1'b0}}};
+  assign o_m_wvalid  = w_valid_r;
+  assign o_m_wdata   = w_data_r;
+  assign o_m_wstrb   = w_strb_r;
+
+  // Write errors
+  assign o_werr_valid = b_fire && i_m_bresp != RESP_OKAY;
+  assign o_werr_line  = line_r[b_entry];
+
+  // Assertions
+`ifndef SYNTHESIS
+  property p_stable_aw;
+    @(posedge i_clk) disable iff (!i_rst_n) o_m_awvalid && !i_m_awready |=> o_m_awvalid && $stable(
+        o_m_awaddr
+    ) && $stable(
+        o_m_awid
+    );
+  endproperty
+  assert property (p_stable_aw);
+
+  property p_stable_w;
+    @(posedge i_clk) disable iff (!i_rst_n) o_m_wvalid && !i_m_wready |=> o_m_wvalid && $stable(
+        o_m_wdata
+    ) && $stable(
+        o_m_wstrb
+    );
+  endproperty
+  assert property (p_stable_w);
+
+  property p_stable_read;
+    @(posedge i_clk) disable iff (!i_rst_n) o_rdata_valid && !i_rdata_ready |=>
+        o_rdata_valid && $stable(
+        o_rdata
+    );
+  endproperty
+  assert property (p_stable_read);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> state_r[b_entry] == WBB_SENT);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_fire |-> i_m_bid[MEM_ID_W-1:WBB_W] == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_alloc |-> o_free_any);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_victim_valid |-> state_r[i_victim.entry] == WBB_RESERVED);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_merge || cmd_cancel |-> state_r[i_cmd.action_entry] == WBB_DATA);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_read |-> state_r[i_cmd.action_entry] inside {WBB_DATA, WBB_SENT});
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_push |-> read_count_r < READ_COUNT_W'(READ_QUEUE_DEPTH) || read_pop);
+
+  // One write per line in flight
+  always_comb begin
+    for (int a = 0; a < WBB_ENTRIES; a++) begin
+      for (int b = a + 1; b < WBB_ENTRIES; b++) begin
+        assert (!(i_rst_n && state_r[a] == WBB_SENT && state_r[b] == WBB_SENT
+            && line_r[a] == line_r[b]));
+      end
+    end
+  end
+`endif
+
+endmodule
