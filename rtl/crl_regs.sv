@@ -1,0 +1,408 @@
+// APB4 register file of the slice: configuration, counters and error status.
+// Every access takes one setup and one access cycle with no wait state. The address is
+// decoded in the setup cycle, where read data and the error response are registered, and a
+// write lands at the end of the access cycle. Statistics events are registered once before
+// they reach the counters, and each counter kind shares one incrementer over the partitions.
+module crl_regs
+  import crl_pkg::*;
+#(
+    parameter int unsigned SETS = 2048,
+    parameter int unsigned MSHRS = 48,
+    parameter bit PREDICTOR_EN = 1'b1,
+    parameter bit JOIN_EN = 1'b1,
+    parameter bit FEEDBACK_EN = 1'b1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // APB4 slave
+    input  logic                  i_apb_psel,
+    input  logic                  i_apb_penable,
+    input  logic                  i_apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic [APB_DATA_W-1:0] i_apb_pwdata,
+    input  logic [           3:0] i_apb_pstrb,
+    input  logic [           2:0] i_apb_pprot,
+    output logic                  o_apb_pready,
+    output logic [APB_DATA_W-1:0] o_apb_prdata,
+    output logic                  o_apb_pslverr,
+
+    output config_t o_config,
+
+    // Status from the units
+    input logic        i_init_done,
+    input stat_event_t i_stat,
+    input occupancy_t  i_occupancy       [PARTS],
+    input logic        i_write_error,
+    input line_addr_t  i_write_error_line,
+    input logic        i_fill_error,
+    input line_addr_t  i_fill_error_line,
+
+    output logic o_irq
+);
+
+  localparam int unsigned WORD_W = APB_DATA_W;
+  localparam int unsigned FIELD_W = 16;
+  localparam int unsigned COUNT_W = 32;
+  localparam int unsigned WEIGHT_W = 4;
+  localparam int unsigned ERROR_W = 2;
+
+  // Address map. Offsets 0x100 to 0x1ff are kept for maintenance and 0x600 to 0x7ff for
+  // per-core prefetch feedback, and answer PSLVERR until those registers exist.
+  localparam logic [2:0] REGION_GLOBAL = 3'd0;
+  localparam logic [2:0] REGION_PART_CONFIG = 3'd1;
+  localparam logic [2:0] REGION_PART_STAT = 3'd2;
+
+  localparam logic [5:0] GLOBAL_ID = 6'h00;
+  localparam logic [5:0] GLOBAL_VERSION = 6'h01;
+  localparam logic [5:0] GLOBAL_BUILD = 6'h02;
+  localparam logic [5:0] GLOBAL_STATUS = 6'h03;
+  localparam logic [5:0] GLOBAL_STASH = 6'h04;
+  localparam logic [5:0] GLOBAL_JOIN = 6'h05;
+  localparam logic [5:0] GLOBAL_IRQ_ENABLE = 6'h06;
+  localparam logic [5:0] GLOBAL_COUNTER_CLEAR = 6'h07;
+  localparam logic [5:0] GLOBAL_ERROR = 6'h08;
+  localparam logic [5:0] GLOBAL_ERROR_ADDR_LO = 6'h09;
+  localparam logic [5:0] GLOBAL_ERROR_ADDR_HI = 6'h0a;
+
+  localparam logic [2:0] PART_WAY_MASK = 3'd0;
+  localparam logic [2:0] PART_MIN_LINES = 3'd1;
+  localparam logic [2:0] PART_MAX_LINES = 3'd2;
+  localparam logic [2:0] PART_MSHR_RESERVE = 3'd3;
+  localparam logic [2:0] PART_WEIGHT = 3'd4;
+
+  localparam logic [2:0] STAT_HITS = 3'd0;
+  localparam logic [2:0] STAT_MISSES = 3'd1;
+  localparam logic [2:0] STAT_EVICTIONS = 3'd2;
+  localparam logic [2:0] STAT_WRITEBACKS = 3'd3;
+  localparam logic [2:0] STAT_OCCUPANCY = 3'd4;
+
+  // Constant registers
+  localparam logic [WORD_W-1:0] ID_VALUE = 32'h4352_4c4c;
+  localparam logic [WORD_W-1:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [4:0] SET_BITS = 5'($clog2(SETS));
+  localparam logic [6:0] MSHR_COUNT = 7'(MSHRS);
+  localparam logic [WORD_W-1:0] BUILD_VALUE = {
+    13'd0, FEEDBACK_EN, JOIN_EN, PREDICTOR_EN, 1'b0, MSHR_COUNT, 3'd0, SET_BITS
+  };
+  localparam occupancy_t MAX_LINES_RESET = OCC_W'(SETS * WAYS);
+
+  // Counter kinds, in the order of the statistics offsets
+  typedef enum logic [1:0] {
+    COUNT_HIT,
+    COUNT_MISS,
+    COUNT_EVICTION,
+    COUNT_WRITEBACK
+  } count_kind_e;
+
+  localparam int unsigned COUNT_KINDS = 4;
+
+  // Decoded address
+  logic        [            2:0] region;
+  logic        [            5:0] global_word;
+  part_t                         part_sel;
+  logic        [            2:0] part_word;
+  logic                          addr_valid;
+  logic                          addr_writable;
+  logic        [     WORD_W-1:0] read_value;
+  logic        [    FIELD_W-1:0] write_mask;
+  logic        [    FIELD_W-1:0] write_word;
+  logic                          global_write;
+  logic                          part_write;
+
+  // APB response
+  logic                          setup;
+  logic                          write_access;
+  logic        [     WORD_W-1:0] prdata_r;
+  logic                          pslverr_r;
+
+  // Configuration registers
+  way_mask_t                     way_mask_r    [      PARTS];
+  occupancy_t                    min_lines_r   [      PARTS];
+  occupancy_t                    max_lines_r   [      PARTS];
+  mshr_idx_t                     mshr_reserve_r[      PARTS];
+  logic        [   WEIGHT_W-1:0] weight_r      [      PARTS];
+  part_t                         stash_part_r;
+  logic                          join_enable_r;
+  part_t                         join_part_r;
+  logic        [    ERROR_W-1:0] irq_enable_r;
+
+  // Error capture
+  logic        [    ERROR_W-1:0] error_r;
+  logic        [    ERROR_W-1:0] error_kept;
+  logic        [    ERROR_W-1:0] error_clear;
+  logic        [    ERROR_W-1:0] error_set;
+  line_addr_t                    error_line_r;
+  logic        [     ADDR_W-1:0] error_addr;
+
+  // Counters
+  stat_event_t                   stat_r;
+  logic        [COUNT_KINDS-1:0] stat_kinds;
+  logic                          counter_clear;
+  logic        [    COUNT_W-1:0] count_r       [COUNT_KINDS] [PARTS];
+  logic        [    COUNT_W-1:0] count_next    [COUNT_KINDS];
+
+  // Address decode
+  assign region = i_apb_paddr[11:9];
+  assign global_word = i_apb_paddr[7:2];
+  assign part_sel = i_apb_paddr[8:5];
+  assign part_word = i_apb_paddr[4:2];
+
+  always_comb begin
+    addr_valid = 1'b0;
+    addr_writable = 1'b0;
+    unique case (region)
+      REGION_GLOBAL: begin
+        if (i_apb_paddr[8] == 1'b0) begin
+          addr_valid = global_word <= GLOBAL_ERROR_ADDR_HI;
+          addr_writable = global_word inside {GLOBAL_STASH, GLOBAL_JOIN, GLOBAL_IRQ_ENABLE,
+                                              GLOBAL_COUNTER_CLEAR, GLOBAL_ERROR};
+        end
+      end
+      REGION_PART_CONFIG: begin
+        addr_valid = part_word <= PART_WEIGHT;
+        addr_writable = addr_valid;
+      end
+      REGION_PART_STAT: begin
+        addr_valid = part_word <= STAT_OCCUPANCY;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Read mux
+  assign error_addr = {error_line_r, OFFSET_W'(0)};
+
+  always_comb begin
+    read_value = '0;
+    unique case (region)
+      REGION_GLOBAL: begin
+        unique case (global_word)
+          GLOBAL_ID: read_value = ID_VALUE;
+          GLOBAL_VERSION: read_value = VERSION_VALUE;
+          GLOBAL_BUILD: read_value = BUILD_VALUE;
+          GLOBAL_STATUS: read_value[0] = i_init_done;
+          GLOBAL_STASH: read_value[PART_W-1:0] = stash_part_r;
+          GLOBAL_JOIN: begin
+            read_value[0] = join_enable_r;
+            read_value[4+:PART_W] = join_part_r;
+          end
+          GLOBAL_IRQ_ENABLE: read_value[ERROR_W-1:0] = irq_enable_r;
+          GLOBAL_ERROR: read_value[ERROR_W-1:0] = error_r;
+          GLOBAL_ERROR_ADDR_LO: read_value = error_addr[WORD_W-1:0];
+          GLOBAL_ERROR_ADDR_HI: read_value[ADDR_W-WORD_W-1:0] = error_addr[ADDR_W-1:WORD_W];
+          default: begin
+          end
+        endcase
+      end
+      REGION_PART_CONFIG: begin
+        unique case (part_word)
+          PART_WAY_MASK: read_value[WAYS-1:0] = way_mask_r[part_sel];
+          PART_MIN_LINES: read_value[OCC_W-1:0] = min_lines_r[part_sel];
+          PART_MAX_LINES: read_value[OCC_W-1:0] = max_lines_r[part_sel];
+          PART_MSHR_RESERVE: read_value[MSHR_W-1:0] = mshr_reserve_r[part_sel];
+          PART_WEIGHT: read_value[WEIGHT_W-1:0] = weight_r[part_sel];
+          default: begin
+          end
+        endcase
+      end
+      REGION_PART_STAT: begin
+        unique case (part_word)
+          STAT_HITS: read_value = count_r[COUNT_HIT][part_sel];
+          STAT_MISSES: read_value = count_r[COUNT_MISS][part_sel];
+          STAT_EVICTIONS: read_value = count_r[COUNT_EVICTION][part_sel];
+          STAT_WRITEBACKS: read_value = count_r[COUNT_WRITEBACK][part_sel];
+          STAT_OCCUPANCY: read_value[OCC_W-1:0] = i_occupancy[part_sel];
+          default: begin
+          end
+        endcase
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // APB response
+  assign setup = i_apb_psel && !i_apb_penable;
+  assign write_access = i_apb_psel && i_apb_penable && i_apb_pwrite && !pslverr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prdata_r  <= '0;
+      pslverr_r <= 1'b0;
+    end else if (setup) begin
+      prdata_r  <= i_apb_pwrite || !addr_valid ? '0 : read_value;
+      pslverr_r <= !addr_valid || (i_apb_pwrite && !addr_writable);
+    end else begin
+      prdata_r  <= '0;
+      pslverr_r <= 1'b0;
+    end
+  end
+
+  // No access completes while the register file is in reset
+  assign o_apb_pready = i_rst_n;
+  assign o_apb_prdata = prdata_r;
+  assign o_apb_pslverr = pslverr_r;
+
+  // Write data merged under the byte strobes. No writable field reaches past bit 15.
+  assign write_mask = {{8{i_apb_pstrb[1]}}, {8{i_apb_pstrb[0]}}};
+  assign write_word = (read_value[FIELD_W-1:0] & ~write_mask)
+      | (i_apb_pwdata[FIELD_W-1:0] & write_mask);
+
+  // Global registers
+  assign global_write = write_access && region == REGION_GLOBAL;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stash_part_r  <= '0;
+      join_enable_r <= 1'b0;
+      join_part_r   <= '0;
+      irq_enable_r  <= '0;
+    end else if (global_write) begin
+      if (global_word == GLOBAL_STASH) begin
+        stash_part_r <= write_word[PART_W-1:0];
+      end
+      // The enable bit reads as zero in a build without the join partition
+      if (global_word == GLOBAL_JOIN) begin
+        join_enable_r <= JOIN_EN && write_word[0];
+        join_part_r   <= write_word[4+:PART_W];
+      end
+      if (global_word == GLOBAL_IRQ_ENABLE) begin
+        irq_enable_r <= write_word[ERROR_W-1:0];
+      end
+    end
+  end
+
+  // Partition registers
+  assign part_write = write_access && region == REGION_PART_CONFIG;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int part = 0; part < PARTS; part++) begin
+        way_mask_r[part]     <= '1;
+        min_lines_r[part]    <= '0;
+        max_lines_r[part]    <= MAX_LINES_RESET;
+        mshr_reserve_r[part] <= '0;
+        weight_r[part]       <= WEIGHT_W'(1);
+      end
+    end else if (part_write) begin
+      unique case (part_word)
+        PART_WAY_MASK: way_mask_r[part_sel] <= write_word[WAYS-1:0];
+        PART_MIN_LINES: min_lines_r[part_sel] <= write_word[OCC_W-1:0];
+        PART_MAX_LINES: max_lines_r[part_sel] <= write_word[OCC_W-1:0];
+        PART_MSHR_RESERVE: mshr_reserve_r[part_sel] <= write_word[MSHR_W-1:0];
+        PART_WEIGHT: weight_r[part_sel] <= write_word[WEIGHT_W-1:0];
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Configuration out
+  always_comb begin
+    for (int part = 0; part < PARTS; part++) begin
+      o_config.way_mask[part] = way_mask_r[part];
+      o_config.min_lines[part] = min_lines_r[part];
+      o_config.max_lines[part] = max_lines_r[part];
+      o_config.mshr_reserve[part] = mshr_reserve_r[part];
+      o_config.weight[part] = weight_r[part];
+    end
+    o_config.stash_part  = stash_part_r;
+    o_config.join_enable = join_enable_r;
+    o_config.join_part   = join_part_r;
+  end
+
+  // Sticky errors
+  assign error_clear = global_write && global_word == GLOBAL_ERROR ?
+      i_apb_pwdata[ERROR_W-1:0] & {ERROR_W{i_apb_pstrb[0]}} : '0;
+  assign error_set = {i_fill_error, i_write_error};
+  assign error_kept = error_r & ~error_clear;
+
+  // A new error wins over a clear in the same cycle, so it is never lost. The address is
+  // taken only when no error stays recorded, and a write error beats a fill error.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      error_r      <= '0;
+      error_line_r <= '0;
+    end else begin
+      error_r <= error_kept | error_set;
+      if (error_kept == '0 && i_write_error) begin
+        error_line_r <= i_write_error_line;
+      end else if (error_kept == '0 && i_fill_error) begin
+        error_line_r <= i_fill_error_line;
+      end
+    end
+  end
+
+  assign o_irq = |(error_r & irq_enable_r);
+
+  // Statistics
+  assign counter_clear = global_write && global_word == GLOBAL_COUNTER_CLEAR;
+  assign stat_kinds = {stat_r.writeback, stat_r.eviction, stat_r.miss, stat_r.hit};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_r <= '0;
+    end else begin
+      stat_r <= i_stat;
+    end
+  end
+
+  always_comb begin
+    for (int kind = 0; kind < COUNT_KINDS; kind++) begin
+      count_next[kind] = count_r[kind][stat_r.part] + COUNT_W'(1);
+    end
+  end
+
+  // A clear drops the registered event, which was decided before the clear's access cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || counter_clear) begin
+      for (int kind = 0; kind < COUNT_KINDS; kind++) begin
+        for (int part = 0; part < PARTS; part++) begin
+          count_r[kind][part] <= '0;
+        end
+      end
+    end else if (stat_r.valid) begin
+      for (int kind = 0; kind < COUNT_KINDS; kind++) begin
+        if (stat_kinds[kind]) begin
+          count_r[kind][stat_r.part] <= count_next[kind];
+        end
+      end
+    end
+  end
+
+  // APB protocol
+  a_access_follows_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_apb_psel && !i_apb_penable |=> i_apb_psel && i_apb_penable);
+
+  a_enable_after_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_penable |-> i_apb_psel && $past(
+      i_apb_psel && !i_apb_penable
+  ));
+
+  a_stable_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_psel && i_apb_penable |-> $stable(
+      i_apb_paddr
+  ) && $stable(
+      i_apb_pwrite
+  ) && $stable(
+      i_apb_pwdata
+  ) && $stable(
+      i_apb_pstrb
+  ) && $stable(
+      i_apb_pprot
+  ));
+
+  // Responses
+  a_error_in_access_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_apb_pslverr |-> i_apb_psel && i_apb_penable);
+
+  if (!JOIN_EN) begin : g_no_join
+    a_join_absent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_config.join_enable);
+  end
+
+endmodule
