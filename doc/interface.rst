@@ -1,0 +1,684 @@
+Interface specification
+=======================
+
+Corrie-LLC is one slice of a shared last-level cache. It is a 2 MiB, 16-way, set-associative,
+physically addressed cache with 64-byte lines that sits between the home-node directories and the
+memory network. Requests arrive on an AXI4 slave port, misses and write-backs leave on an AXI4
+master port, and software configures and observes the slice through APB4 registers. Everything
+runs on one clock with one synchronous active-low reset.
+
+This document says what can be seen at the ports and registers. The reference model and the tests
+are written from it, and where the RTL and this document disagree, this document decides which one
+is fixed. The internal structure is described in the microarchitecture document.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 15 50
+
+   * - Parameter
+     - Default
+     - Layout build
+     - Meaning
+   * - SETS
+     - 2048
+     - 256
+     - Number of sets (a power of two)
+   * - MSHRS
+     - 48
+     - 16
+     - Number of miss registers, which is also the range of downstream ARID
+   * - PREDICTOR_EN
+     - 1
+     - 1
+     - Insertion predictor built in
+   * - JOIN_EN
+     - 1
+     - 1
+     - Join partition built in
+   * - FEEDBACK_EN
+     - 1
+     - 1
+     - Prefetch feedback built in
+
+The lean build clears PREDICTOR_EN, JOIN_EN and FEEDBACK_EN. SET_W is log2(SETS).
+
+Ports
+-----
+
+Every port is synchronous to ``i_clk``. Inputs are sampled at the rising edge, and the AXI and APB
+channels follow the AXI4 and APB4 handshake rules.
+
+.. list-table:: Clock, reset and sideband
+   :header-rows: 1
+   :widths: 25 10 10 55
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - i_clk
+     - in
+     - 1
+     - Clock, 425 MHz in the reference flow
+   * - i_rst_n
+     - in
+     - 1
+     - Synchronous active-low reset of the whole slice
+   * - o_throttle_valid
+     - out
+     - 1
+     - One-cycle strobe after each feedback evaluation
+   * - o_throttle_level
+     - out
+     - 48
+     - Prefetch level of core c at bits [3c+2:3c]
+   * - o_irq
+     - out
+     - 1
+     - Error interrupt, a level (see Registers)
+
+.. list-table:: Upstream AXI4 slave (s)
+   :header-rows: 1
+   :widths: 25 10 10 55
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - i_s_awvalid, o_s_awready
+     - in, out
+     - 1
+     - Write address handshake
+   * - i_s_awid
+     - in
+     - 8
+     - Write ID, returned on BID
+   * - i_s_awaddr
+     - in
+     - 48
+     - Byte address. Bits 5:0 are ignored, because a write always names one whole line.
+   * - i_s_awlen
+     - in
+     - 8
+     - Must be 0. Any other value gets an error response (see Errors).
+   * - i_s_awsize, i_s_awburst, i_s_awcache, i_s_awprot, i_s_awqos
+     - in
+     - 3, 2, 4, 3, 4
+     - Ignored
+   * - i_s_awlock
+     - in
+     - 1
+     - Ignored. An exclusive access is handled as a normal one and answered OKAY.
+   * - i_s_awuser
+     - in
+     - 25
+     - Request attributes (see AxUSER)
+   * - i_s_wvalid, o_s_wready
+     - in, out
+     - 1
+     - Write data handshake
+   * - i_s_wdata, i_s_wstrb
+     - in
+     - 512, 64
+     - Line data and byte strobes. Byte i of the line is wdata[8i+7:8i].
+   * - i_s_wlast
+     - in
+     - 1
+     - Ignored. The slice counts AxLEN+1 beats itself.
+   * - o_s_bvalid, i_s_bready
+     - out, in
+     - 1
+     - Write response handshake
+   * - o_s_bid, o_s_bresp
+     - out
+     - 8, 2
+     - Write ID and response (OKAY or SLVERR)
+   * - i_s_arvalid, o_s_arready
+     - in, out
+     - 1
+     - Read address handshake
+   * - i_s_arid, i_s_araddr, i_s_arlen
+     - in
+     - 8, 48, 8
+     - As on the AW channel
+   * - i_s_arsize, i_s_arburst, i_s_arlock, i_s_arcache, i_s_arprot, i_s_arqos
+     - in
+     - 3, 2, 1, 4, 3, 4
+     - Ignored, as on the AW channel
+   * - i_s_aruser
+     - in
+     - 25
+     - Request attributes (see AxUSER)
+   * - o_s_rvalid, i_s_rready
+     - out, in
+     - 1
+     - Read data handshake
+   * - o_s_rid, o_s_rdata, o_s_rresp, o_s_rlast
+     - out
+     - 8, 512, 2, 1
+     - Read ID, the whole line, response and last flag
+
+.. list-table:: Downstream AXI4 master (m)
+   :header-rows: 1
+   :widths: 25 10 10 55
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - o_m_arvalid, i_m_arready
+     - out, in
+     - 1
+     - Read address handshake
+   * - o_m_arid
+     - out
+     - 6
+     - Index of the MSHR that owns the read, below MSHRS
+   * - o_m_araddr
+     - out
+     - 48
+     - Line address, bits 5:0 zero
+   * - o_m_arlen, o_m_arsize, o_m_arburst
+     - out
+     - 8, 3, 2
+     - Constant 0, 6 (64 bytes) and INCR
+   * - o_m_arlock, o_m_arcache, o_m_arprot, o_m_arqos
+     - out
+     - 1, 4, 3, 4
+     - Constant 0, 4'b0011, 0 and 0
+   * - i_m_rvalid, o_m_rready
+     - in, out
+     - 1
+     - Read data handshake. RREADY can be low while no fill slot is free.
+   * - i_m_rid, i_m_rdata, i_m_rresp, i_m_rlast
+     - in
+     - 6, 512, 2, 1
+     - Fill ID, line, response and last flag
+   * - o_m_awvalid, i_m_awready
+     - out, in
+     - 1
+     - Write address handshake
+   * - o_m_awid
+     - out
+     - 6
+     - Index of the write-back buffer entry, below 16 (upper bits zero)
+   * - o_m_awaddr
+     - out
+     - 48
+     - Line address, bits 5:0 zero
+   * - o_m_awlen, o_m_awsize, o_m_awburst
+     - out
+     - 8, 3, 2
+     - Constant 0, 6 and INCR
+   * - o_m_awlock, o_m_awcache, o_m_awprot, o_m_awqos
+     - out
+     - 1, 4, 3, 4
+     - Constant 0, 4'b0011, 0 and 0
+   * - o_m_wvalid, i_m_wready
+     - out, in
+     - 1
+     - Write data handshake
+   * - o_m_wdata, o_m_wstrb, o_m_wlast
+     - out
+     - 512, 64, 1
+     - Line, strobes and last flag (always 1)
+   * - i_m_bvalid, o_m_bready
+     - in, out
+     - 1
+     - Write response handshake
+   * - i_m_bid, i_m_bresp
+     - in
+     - 6, 2
+     - Write ID and response
+
+.. list-table:: APB4 slave
+   :header-rows: 1
+   :widths: 25 10 10 55
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - i_apb_psel, i_apb_penable, i_apb_pwrite
+     - in
+     - 1
+     - Transfer control
+   * - i_apb_paddr
+     - in
+     - 12
+     - Byte address
+   * - i_apb_pwdata, i_apb_pstrb, i_apb_pprot
+     - in
+     - 32, 4, 3
+     - Write data, byte strobes and protection (ignored)
+   * - o_apb_pready, o_apb_prdata, o_apb_pslverr
+     - out
+     - 1, 32, 1
+     - Ready, read data and error
+
+AxUSER
+~~~~~~
+
+AWUSER and ARUSER have the same 25-bit layout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - partition
+     - Partition ID of the requester
+   * - 7:4
+     - core
+     - Core ID of the requester
+   * - 21:8
+     - signature
+     - PC signature, used by the insertion predictor
+   * - 22
+     - prefetch
+     - A read with this bit set is a prefetch. Ignored on writes.
+   * - 23
+     - stash
+     - A write with this bit set is a stash write. Ignored on reads.
+   * - 24
+     - join_build
+     - The request builds the hash-join table
+
+Addresses
+~~~~~~~~~
+
+The slice works on line addresses, addr[47:6]. The set is line[SET_W-1:0] (addr[16:6] at full size),
+the tag is the rest of the line address, and the data bank is set[1:0]. Selecting the slice on the
+mesh happens outside it, so every address presented is cached here. For example, addresses
+0x0000_0000_0040 and 0x0000_0002_0040 fall in set 1 at full size and compete for its 16 ways.
+
+Reset and initialization
+------------------------
+
+There is one clock domain and one reset, and ``i_rst_n`` resets all of the slice at once. A reset
+discards all cached lines, dirty ones included, and all transactions in flight, clears the
+counters and returns the registers to their reset values. Memory keeps whatever was written to it before the
+reset. The slice must therefore be reset together with its AXI peers, and data that must survive
+a reset has to be flushed to memory first.
+
+While ``i_rst_n`` is low, no port accepts a transfer. AWREADY, WREADY, ARREADY, RREADY, BREADY and
+PREADY are low, and BVALID, RVALID, AWVALID, WVALID and ARVALID are low. The throttle strobe and the
+interrupt are low.
+
+After reset the slice clears its tag and state arrays in an init walk of SETS cycles (2,048 at full
+size). The upstream AW, W and AR channels stay not ready and the downstream channels stay idle until
+the walk has ended, and STATUS.INIT_DONE is then set. A request that is held valid from the first
+cycle after reset is accepted in the first cycle the channel becomes ready and is handled exactly
+like any later one. From then on the slice behaves as an empty cache. The registers work from the
+first cycle after reset, during the walk as well.
+
+Requests
+--------
+
+Every upstream transfer names one line. A read returns the whole line in one beat with RLAST set,
+whatever ARSIZE says. A write carries one beat of data with byte strobes. The request kinds are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Kind
+     - Request
+   * - demand read
+     - AR with prefetch clear
+   * - prefetch read
+     - AR with prefetch set. Its R beat carries zero data and OKAY.
+   * - full-line write
+     - AW with all 64 strobes set
+   * - partial write
+     - AW with some but not all strobes set
+   * - stash write
+     - A full-line or partial write with stash set
+   * - empty write
+     - AW with no strobe set. It gets OKAY on B and has no other effect.
+
+The AR and AW channels share one acceptance slot per cycle. When both are valid they are accepted in
+turn. The order of acceptance (the AR or AW handshake) is the order in which the slice serializes
+requests to one line, so a read accepted after a write to its line returns that write's data even
+when the write's W beat arrives later. WREADY is only given for a write whose AW has already been
+accepted, and the W beats follow the AW order as AXI4 requires.
+
+Writes are posted. The B response is sent once the AW and its W beat are both in the slice, and B
+responses come back in acceptance order across all IDs.
+
+Outcomes
+~~~~~~~~
+
+Each request gets one outcome, decided by the state of its line when the request reaches the tag
+pipeline. A line can be valid in the tag array (a hit), waiting for a fill in an MSHR or fill slot,
+waiting in the write-back buffer (WBB) to be written to memory, or absent (a miss).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 22 24 22
+
+   * - Request
+     - Hit
+     - Line in an MSHR
+     - Line in the WBB
+     - Miss
+   * - demand read
+     - Data from the cache
+     - Merges and gets the fill data
+     - Data from the WBB entry, no allocation. A partial entry is waited for.
+     - Allocates a way, reads memory, the fill is installed clean
+   * - prefetch read
+     - No change at all
+     - Dropped
+     - Dropped
+     - Allocates and reads memory if the prefetch quota allows, else dropped
+   * - full-line write
+     - Written into the cache
+     - Merges if the MSHR has no read target, else waits for the fill
+     - Allocates a way, the unsent entry is cancelled
+     - Allocates a way with no memory read
+   * - partial write
+     - Merged into the cached line
+     - Merges if the MSHR has no read target, else waits for the fill
+     - Merges into the unsent entry, else waits for its write to finish
+     - Allocates a way, reads memory, the strobes are merged into the fill
+   * - stash write
+     - As a write, the owner is unchanged
+     - As a write
+     - As a write
+     - As a write, allocated in the stash partition
+
+A request that must wait is held inside the slice and decided again later. This changes only its
+timing, and it keeps its place in the line's order. A dropped prefetch leaves no trace except its R
+beat. The outcome kinds that the reference model reports are hit, miss, wbb, noalloc, dropped and
+prefetch_hit, where an MSHR merge counts as a miss.
+
+Every allocation writes a whole line into the chosen way. An allocation by a read or prefetch is
+clean, and an allocation by any write is dirty. A demand read or write that merges into an MSHR that
+was allocated by a prefetch turns it into a demand miss. A line whose MSHR took a write is
+installed dirty.
+
+When a request has no way it may allocate (see Partitions), it does not allocate. A demand read still
+reads memory and returns the data, and a prefetch is dropped. A write goes to memory with its own
+strobes and no memory read. The reference model calls this outcome noalloc. With the reset values
+of the registers every way may be allocated, so noalloc does not occur.
+
+Replacement
+~~~~~~~~~~~
+
+Each way has a 2-bit re-reference prediction value (RRPV). Lines are chosen for eviction by static
+RRIP (SRRIP) as follows.
+
+* A demand read hit and every write hit set the way's RRPV to 0. A prefetch hit changes nothing.
+  An MSHR merge or WBB hit is not a tag hit and changes no RRPV.
+* A new line is inserted with RRPV 2.
+* The candidates are the ways the requester may allocate, less the ways of that set with a fill
+  still pending. With the reset values of the registers every way is a candidate.
+* The victim is the lowest-numbered invalid candidate. If every candidate is valid, it is the
+  lowest-numbered candidate with RRPV 3. If there is none, every candidate's RRPV is increased by 3
+  minus the largest candidate RRPV, and the lowest-numbered candidate that then has RRPV 3 is the
+  victim. Ways that are not candidates never age.
+
+For example, sixteen reads to different lines of one empty set fill ways 0 to 15 in order, each at
+RRPV 2. If lines 0 and 5 are then read again, ways 0 and 5 drop to RRPV 0. The next miss ages every
+way by 1, leaving ways 0 and 5 at 1 and the rest at 3, and evicts way 1. The following thirteen
+misses take ways 2, 3, 4 and 6 to 15 without further ageing.
+
+A dirty victim is written back to memory as a full line. A clean victim is dropped without a
+memory access.
+
+Line state and counters
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every valid line has an owner partition, which is the partition of the request that allocated it (or
+the stash or join partition, see below). A write hit sets the line dirty, and a stash write hit on a
+line of another partition leaves its owner unchanged. Each line also has a reuse bit that is cleared
+on allocation and set by its first demand hit, and a prefetched bit that is set by a prefetch
+allocation and cleared by the first demand hit. Neither is visible yet.
+
+Each partition has four event counters and an occupancy count, read through the partition counter
+registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Counter
+     - Charged to
+     - Counts
+   * - HITS
+     - The request's partition (AxUSER)
+     - Demand reads and writes, stash writes included, that hit in the tag array
+   * - MISSES
+     - The request's partition (AxUSER)
+     - Demand reads and writes that did not (MSHR merge, WBB hit, new miss, noalloc)
+   * - EVICTIONS
+     - The owner of the evicted line
+     - Valid lines replaced by an allocation
+   * - WRITEBACKS
+     - The owner of the evicted line
+     - Dirty victims sent to the WBB
+   * - OCCUPANCY
+     - The owner of the lines
+     - Valid lines owned now
+
+A request is counted once, when its outcome is final. Prefetches, empty writes and requests with
+AxLEN other than zero count in neither HITS nor MISSES, but an allocation by a prefetch still counts
+its victim's eviction. Under serialized traffic (one request at a time, with the slice idle and
+every write-back drained before the next) the outcomes, victims, memory traffic and counters are
+exactly those given here, and the reference model reproduces them. Under concurrent traffic the
+data returned and the ordering rules still hold, while which requests hit depends on timing.
+
+Ordering
+--------
+
+The slice keeps these orders, and no others may be relied on.
+
+* Requests to one line take effect in acceptance order. Every read returns the data of the latest
+  write to its line accepted before it, merged over the line's earlier value.
+* Reads with the same ID return in acceptance order, prefetches and error responses included.
+  Reads with different IDs return in any order, and a hit can pass an older miss.
+* B responses return in acceptance order, whatever their IDs.
+* A register write applies to the allocations and arbitration decisions made from the cycle after
+  its access phase. Whether a request accepted around that time sees the old or the new setting is
+  free.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+These cases are the ones where two requests, or a request and the slice's own work, meet on one line
+or one resource. The outcome is fixed by the rules above unless the table says the order is free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - A read hit is queued for a line, and a later miss evicts that line
+     - The read returns the line's data from before the eviction. A fill never overwrites a way
+       before every earlier access to that way has been done.
+   * - A write hit is queued for a line, and a later operation discards it
+     - The write lands before the fill of the new line. The discarded data never reappears.
+   * - A read of a line that was just evicted dirty
+     - The data comes from the WBB. Memory is not read for that line until the write-back has
+       finished.
+   * - A line is both in the WBB and back in the cache (a full-line write overtook a sent entry)
+     - Reads get the cache's data. Memory receives the old line and later the new one.
+   * - A partial write to a line whose write-back has been sent
+     - The write waits for the B of that write-back, then misses and reads the line from memory.
+   * - A write to a line whose MSHR already has a read target
+     - The write waits for the fill, and the read returns the data without the write.
+   * - A demand read or write to a line with a prefetch in flight
+     - The demand merges and gets the fill data. The prefetch becomes a demand miss.
+   * - A read, partial write or full-line write in the cycles around the fill of its line
+     - Each one either merges before the fill is taken or waits until the line is installed.
+       The boundary is timing and is free.
+   * - Two misses to one set in consecutive cycles
+     - They never pick the same way, and a way with a pending fill is never a victim.
+   * - Two allocations by one partition near its maximum occupancy
+     - Only as many allocate as the maximum allows, counting every older allocation.
+   * - Every candidate way of the set has a pending fill
+     - The request waits until one of the fills lands.
+   * - Many requests wait for one MSHR, WBB entry or fill slot to finish
+     - All of them resume when it finishes.
+   * - Many requests wait for a free MSHR or WBB entry
+     - Each free entry resumes the oldest waiter whose partition may take it.
+   * - A prefetch miss while 12 MSHRs hold prefetches, or while its partition may not take an MSHR
+     - The prefetch is dropped. Whether a given prefetch meets this is timing and is free.
+   * - Downstream R and B responses for different lines
+     - Their order is free, and the slice accepts them in any order.
+
+Outstanding requests
+~~~~~~~~~~~~~~~~~~~~
+
+Accepted requests wait in a 32-entry request table until the tag pipeline has given them a final
+outcome. A partition may take an entry when it holds none, or when the free entries outnumber the
+partitions that hold none. Outstanding reads also hold one of 128 read tracker entries from
+acceptance until their last R beat. A partition may take a tracker entry when it holds fewer than
+four, or when the free entries outnumber the other partitions' unused guarantees (four minus what
+each holds, where positive).
+
+The upstream port is one AXI channel pair. A request that cannot be accepted holds ARREADY or
+AWREADY low, and so holds up the requests behind it on that channel, whatever their partitions.
+A request is only refused when its own partition has used its share, so the wait lasts until one of
+that partition's own requests has progressed.
+
+The port accepts every request while each partition has at most two requests in the request table
+and at most eight reads outstanding. A read leaves the table before its R beat, so a mesh that keeps
+each partition at two outstanding reads is not held up. A write leaves the table when its outcome is
+final, which can be after its B response, because B is sent as soon as the data has arrived. We
+expect the mesh to keep each partition's outstanding requests at two and to accept the rare bounded
+hold that a slow write can cause.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Response
+   * - Read with ARLEN other than zero
+     - ARLEN+1 beats with SLVERR and zero data in the ID's order, RLAST on the last. No state is
+       touched and nothing is counted.
+   * - Write with AWLEN other than zero
+     - Every W beat is taken and one SLVERR B is returned in acceptance order. No state is touched.
+   * - Fill with RRESP other than OKAY
+     - Every demand read waiting for the fill gets SLVERR with zero data. Write bytes merged into the
+       miss are written to memory with those strobes. The line is not installed and its way is left
+       invalid. The victim it replaced stays evicted. FILL_ERROR and the line address are recorded.
+   * - Downstream BRESP other than OKAY
+     - WRITE_ERROR and the line address are recorded. Nothing else changes, because the write was
+       already acknowledged upstream.
+
+A prefetch whose fill fails has already had its OKAY beat and sees nothing. A write that merged into a
+failing fill has already had its OKAY B. The recording rules and the interrupt are given with the
+registers.
+
+Downstream protocol
+-------------------
+
+The slice reads and writes memory only in whole lines, each as one single-beat transfer.
+
+* A read is issued for a demand miss that needs the line (a read or partial write miss, or a noalloc
+  read) and for an allocating prefetch. ARID is the index of the MSHR, so no two reads in flight share
+  an ID.
+* A write carries a dirty victim with all strobes set, a noalloc write with its own strobes, or the
+  write bytes of a failed fill with their strobes. Bytes whose strobe is clear carry no meaning. AWID
+  is the index of the WBB entry. AW and W of a write may be presented in either order.
+* A line never has two downstream transactions in flight. A line's write waits for the B of its
+  earlier write, and a read of a line waits for the B of its write.
+* Writes of one line reach memory in the order of the upstream writes they carry, so once the WBB
+  has drained, memory holds the latest value written back for each line. Across lines the order of
+  reads and writes is free.
+
+Registers
+---------
+
+.. include:: registers.rst
+
+Features not yet implemented
+----------------------------
+
+The rules below are part of the specification, but this release does not implement them. The
+reference model follows them already, except for the insertion predictor, and tests that cover them
+stand in the known-issues list until they land.
+
+Partitions
+~~~~~~~~~~
+
+Not yet implemented in this release. A requester of partition p may allocate way w only if w is set
+in p's WAY_MASK, w is not a join way (unless the request is a join build), w holds no join line, and
+w holds no line of another partition q that owns MIN_LINES or fewer lines. If p owns MAX_LINES lines
+or more, only ways holding p's own lines qualify, so no allocation takes a partition above its
+maximum. A partition may take an MSHR while it holds fewer than MSHR_RESERVE, or while the free MSHRs
+outnumber the other partitions' unmet reservations. The MSHR_RESERVE values must add up to less than
+MSHRS. At most 12 MSHRs hold prefetches, and no partition holds more than 12 WBB entries. WEIGHT
+sets the partition's share of issue slots, and a weight of zero counts as one.
+
+Join partition
+~~~~~~~~~~~~~~
+
+Not yet implemented in this release. When JOIN_CTRL.ENABLE is set, the partition it names is the join
+partition and its WAY_MASK names the join ways. Only requests with join_build set allocate in join
+ways, and their lines are owned by the join partition whatever their AxUSER partition. No other
+allocation uses a join way, and no allocation of any kind evicts a join line, so a join build that
+finds the join ways of its set full does not allocate. Software releases join lines with an
+invalidate or flush of the join partition. In a build without the join partition, join_build is
+ignored.
+
+Stash placement
+~~~~~~~~~~~~~~~
+
+Not yet implemented in this release. A stash write that misses allocates in the partition named by
+STASH_PART, and that partition owns the line. A full-line stash write reads nothing from memory.
+When join_build is also set, the join partition takes precedence. In this release a stash write is
+handled as a write of its own partition.
+
+Insertion predictor
+~~~~~~~~~~~~~~~~~~~
+
+Not yet implemented in this release, so all lines are inserted at RRPV 2 in all builds, and the
+reference model does the same. The predictor has 16,384 3-bit counters, cleared by the init walk.
+The counter for a request is indexed by its partition above a 10-bit fold of its signature
+(signature[9:0] XOR signature[13:10]). An allocation inserts at RRPV 3 when that counter is zero and
+at RRPV 2 otherwise. A line keeps the signature and partition it was allocated with. Its counter is
+incremented by the line's first demand hit and decremented when the line is evicted by an
+allocation with its reuse bit clear. The build without the predictor always inserts at RRPV 2.
+
+Prefetch feedback
+~~~~~~~~~~~~~~~~~
+
+Not yet implemented in this release, so the throttle strobe stays low and all levels read 7,
+which is also the behaviour of a build without feedback. Per core and per interval the slice will
+count prefetch fills, used prefetches (the first demand hit on a prefetched line, credited to the
+core that prefetched it), late prefetches (a demand merging into a prefetch MSHR) and pollution
+misses (a demand miss of core c whose line is in core c's 256-bit filter of lines evicted by its
+prefetch fills). At each interval end each level moves by at most one, up when accuracy is high
+and prefetches are late, down when pollution is high, and a core whose accuracy is below the
+threshold drops straight to the minimum level. The levels are then sent with a one-cycle strobe.
+
+Maintenance operations
+~~~~~~~~~~~~~~~~~~~~~~
+
+Not yet implemented in this release. Clean writes the dirty lines in scope back to memory and
+keeps it, invalidate discards the lines in scope (dirty data is lost), and flush does both. The scope
+is one set and way, one partition or the whole slice, and traffic goes on during the operation.
+
+* A command starts only after every write accepted before it has a final outcome. A start is
+  refused while the init walk runs or another command is busy.
+* The operation covers the lines present in a set when the walk first visits it, pending fills
+  included. Lines that arrive in the set later are left alone, so a busy set cannot hold the walk.
+* While a clean or flush runs, a full-line write does not cancel a write-back waiting in the WBB.
+  The new line still allocates, and its own write-back later follows the old one.
+* Completion is reported once the walk has ended and every WBB entry present at that moment has
+  been written. Memory then holds, for each line in scope, the value it had when its set was
+  visited or a later one.
