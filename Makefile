@@ -1,0 +1,73 @@
+# Corrie-LLC slice checks
+
+include tools/tools.mk
+include syn/asap7.mk
+
+TOP := crl_llc_slice
+BUILDS := default lean
+BUILD_DIR := build
+
+VERILATOR ?= verilator
+SLANG ?= slang
+LINT_WAIVERS := rtl/lint/verilator.vlt
+
+# Unit testbenches are those whose makefile has a test target
+UNIT_BENCHES := $(patsubst %/Makefile,%,$(shell grep -l '^test[[:space:]]*:' dv/unit/*/Makefile 2>/dev/null))
+
+LINT_TARGETS := $(BUILDS:%=lint-%)
+ELAB_TARGETS := $(BUILDS:%=elab-%)
+
+.PHONY: ci lint elab test model mutants synth synth-small clean $(LINT_TARGETS) $(ELAB_TARGETS)
+
+ci: lint test elab
+
+lint: $(LINT_TARGETS)
+
+$(LINT_TARGETS): lint-%: rtl/crl_%.f $(LINT_WAIVERS)
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -F $<
+	$(SLANG) -Werror --top $(TOP) -F $<
+
+elab: $(ELAB_TARGETS)
+
+$(ELAB_TARGETS): elab-%: rtl/crl_%.f
+	$(SYNTH_LINT) --top $(TOP) -F $<
+
+# Every testbench runs even after a failure, and the target fails if any did
+test:
+	@passed=0; failed=0; \
+	for bench in dv $(UNIT_BENCHES); do \
+	  if $(MAKE) -C $$bench test; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); \
+	    echo "testbench $$bench failed"; \
+	  fi; \
+	done; \
+	echo "testbenches: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+# Synthesis at the slow corner with the RAM macros. The full slice is timed by make synth,
+# and the layout size by make synth-small.
+SYN_DIR := $(BUILD_DIR)/syn
+SYNTH_SDC := syn/crl_llc_slice.sdc
+SYNTH_LISTS := rtl/crl_default.f rtl/crl_ram_macros.f
+SYNTH_UNITS := u_ingress u_tag_pipe u_mshr_file u_data_banks u_wbb u_responses u_regs
+SYNTH_LIBS := $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
+
+synth:
+	$(call SYNTH_RUN,$(SYN_DIR),$(TOP),$(SYNTH_LISTS),SETS=2048 MSHRS=48,$(SYNTH_UNITS),$(SYNTH_SDC),$(SYNTH_LIBS),$(ASAP7_DONT_USE),i_rst_n)
+
+synth-small:
+	$(call SYNTH_RUN,$(SYN_DIR)/small,$(TOP),$(SYNTH_LISTS),SETS=256 MSHRS=16,$(SYNTH_UNITS),$(SYNTH_SDC),$(SYNTH_LIBS),$(ASAP7_DONT_USE),i_rst_n)
+
+model:
+	$(MAKE) -C dv/protocol all
+
+# One-line RTL faults from dv/mutants/mutants.tsv, each run on its own copy of the RTL
+MUTANT_JOBS ?= 8
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --out $(BUILD_DIR)/mutants
+
+clean:
+	rm -rf $(BUILD_DIR)
