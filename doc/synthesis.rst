@@ -1,0 +1,215 @@
+Synthesis
+=========
+
+The slice is synthesized at full size (2,048 sets, 48 MSHRs) in ASAP7 at the slow corner
+(RVT cells, SS libraries) against one 425 MHz clock. Every array over 4,096 bits becomes a tile of
+ASAP7 fakeram macros, and everything else is standard cells. ``make synth`` runs it and writes the
+netlist and reports to ``build/syn``. ``make synth-small`` does the same for the layout size (256
+sets, 16 MSHRs) in ``build/syn/small``. The tool and its options are described in ``tools/``.
+
+RAM mapping
+-----------
+
+The two RAM wrappers (``crl_ram_1p`` and ``crl_ram_1r1w``) hold a flop model that lint and
+simulation use. When ``CRL_USE_MACROS`` is defined, which only the synthesis file list
+``rtl/crl_ram_macros.f`` does, an array over 4,096 bits is built instead by ``crl_ram_tile_1p``
+or ``crl_ram_tile_1r1w``. A tile picks one macro from a short table and places it in rows (depth)
+and columns (width). One-port arrays use ``fakeram7_*`` macros, which have no write mask. 1R1W
+arrays use ``fakeregfile_*`` macros, whose bit write mask carries the wrapper's mask.
+
+The tile picks the macro with the lowest cost, where the cost is the macro area plus 150 um2 per
+macro for its placement halo. That charge favours a few large macros over many small ones of
+about the same area. For example the 2,048 x 55 tag array takes two ``fakeram7_2048x39`` rather
+than sixteen ``fakeram7_256x32``, which would be 18% smaller but need an 8:1 read mux.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Shape
+     - Macro
+     - Rows x columns
+     - Instances
+   * - Data bank (4)
+     - 8,192 x 512 one-port
+     - fakeram7_256x256
+     - 32 x 2
+     - 256
+   * - Tag, per way (16)
+     - 2,048 x 55 one-port
+     - fakeram7_2048x39
+     - 1 x 2
+     - 32
+   * - State
+     - 2,048 x 64 1R1W
+     - fakeregfile_128x64
+     - 16 x 1
+     - 16
+   * - Response buffer
+     - 128 x 512 1R1W
+     - fakeregfile_128x64
+     - 1 x 8
+     - 8
+   * - Request table write data
+     - 32 x 576 1R1W
+     - fakeregfile_32x46
+     - 1 x 13
+     - 13
+   * - MSHR line buffer
+     - 48 x 512 1R1W
+     - fakeregfile_64x64
+     - 1 x 8
+     - 8
+   * - WBB data
+     - 16 x 512 1R1W
+     - fakeregfile_32x46
+     - 1 x 12
+     - 12
+
+The predictor arrays (2,048 x 24, 1R1W) will take 16 ``fakeregfile_128x64`` each once the
+predictor is in the RTL.
+
+A read enables only the row of macros that holds the word. The row number is registered with the
+read, and the output mux behind the macros uses the registered row, so the read data still comes
+one cycle after the read, as in the flop model. The mux of the deepest stack (32 rows of the data
+bank) sits after the macros' 218 ps clock-to-output and is not registered, because the bank reads
+are not on the failing paths below. Unused pad bits of the last column are never written, because
+their mask bits are zero. The one-port macros give no data after a write, and the 1R1W macros give
+unknown data when a word is read and written in the same cycle, which matches the wrappers.
+
+The macro simulation models are in ``dv/macros``. The testbench in ``dv/unit/ram`` runs the same
+random traffic through both wrappers at every shape of the table (and the small build's shapes),
+once with the flop model and once with the macros, against an array model in the testbench. It
+also checks that every shape was tiled as listed above.
+
+Constraints
+-----------
+
+``syn/crl_llc_slice.sdc`` has one clock, ``i_clk``, at 2,353 ps. Times are in ps because the
+ASAP7 cell libraries are, and they are read before the macro libraries, which are in ns. Every
+port except the clock has a maximum and a minimum delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Input max / min (ps)
+     - Output max / min (ps)
+     - Reason
+   * - Upstream AXI (``i_s_*``, ``o_s_*``)
+     - 700 / 40
+     - 700 / 10
+     - The mesh router is in the same tile. We leave it 30% of the cycle for its handshake
+       logic and wire in each direction.
+   * - Downstream AXI (``i_m_*``, ``o_m_*``)
+     - 820 / 40
+     - 820 / 10
+     - The memory network port is across the tile, so the wires are longer (35%).
+   * - APB (``i_apb_*``, ``o_apb_*``)
+     - 940 / 40
+     - 940 / 10
+     - The tile's register bus decoder sits in front of the slice (40%).
+   * - Throttle sideband and interrupt
+     - none
+     - 700 / 10
+     - The core and interrupt controller register them first.
+   * - Reset (``i_rst_n``)
+     - 600 / 40
+     - none
+     - From the tile's reset synchronizer.
+
+The minimum input delay is a bare clock-to-output of the launching flop, and the minimum output
+delay stands for the receiving flop's hold time. Inputs are driven by a ``BUFx4`` and every output
+drives 4 fF.
+
+The reset fans out to every control register and stays unbuffered until placement. Its delays are
+declared, but a false path from ``i_rst_n`` removes it from timing unless ``CRL_RESET_TIMED=1`` is
+in the environment. The layout steps from placement on must set that variable so that the reset
+is timed once it has a buffer tree.
+
+Results
+-------
+
+The RTL of several units is still being completed, so these figures will move. Slacks are from
+the synthesis timer (ideal clock, wires estimated by fan-out) and the layout estimate from the
+synthesis tool's model of placement and clock tree. Negative numbers are misses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Full size (``make synth``)
+     - Layout size (``make synth-small``)
+   * - Cells
+     - 294,348
+     - 220,969
+   * - Flops
+     - 49,464
+     - 44,196
+   * - Latches
+     - 0
+     - 0
+   * - Macros
+     - 345
+     - 111
+   * - Area (um2)
+     - 861,599
+     - 135,375
+   * - Worst slack (ps)
+     - -5,534
+     - -6,854
+   * - Layout estimate (ps)
+     - -4,340
+     - -5,587
+
+Worst slack of each unit, measured by ``make synth`` at full size. A path belongs to the unit of
+its endpoint.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Endpoints
+     - Worst slack (ps)
+     - Failing endpoints
+   * - u_ingress
+     - 7,644
+     - -5,534
+     - 2,799
+   * - u_tag_pipe
+     - 6,084
+     - -4,145
+     - 398
+   * - u_mshr_file
+     - 13,855
+     - -4,292
+     - 8,969
+   * - u_data_banks
+     - 82,338
+     - -3,726
+     - 79,791
+   * - u_wbb
+     - 6,023
+     - -4,444
+     - 3,213
+   * - u_responses
+     - 7,399
+     - -4,194
+     - 6,672
+   * - u_regs
+     - 3,073
+     - -3,403
+     - 32
+   * - output ports
+     - 1,362
+     - 108
+     - 0
+
+Two causes account for nearly every miss. The worst ingress path stays inside the ingress, from
+the partition field of a request table entry through the issue arbitration to the issue register.
+The worst paths that end in the tag pipeline, MSHR file, data banks, WBB and registers all start
+at the WBB's entry owners, whose per-partition count feeds the tag pipeline's T3 decision in the
+same cycle. The read tracker's issue pick in the responses is the third. Note also that when one
+path misses the clock by far, the synthesis tool stops working on the clock and other paths are
+left slower than they need to be, so most misses outside the ingress will shrink once these are
+fixed.

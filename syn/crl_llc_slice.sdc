@@ -1,0 +1,56 @@
+# Corrie-LLC slice constraints. Times are in ps and loads in fF, the units of the ASAP7 cell
+# libraries, which are read before the macro libraries.
+
+set clock_period 2353
+
+create_clock -name i_clk -period $clock_period [get_ports i_clk]
+
+# Port groups
+set upstream_in [get_ports i_s_*]
+set upstream_out [get_ports o_s_*]
+set memory_in [get_ports i_m_*]
+set memory_out [get_ports o_m_*]
+set apb_in [get_ports i_apb_*]
+set apb_out [get_ports o_apb_*]
+set sideband_out [get_ports {o_throttle_* o_irq}]
+set reset_in [get_ports i_rst_n]
+
+# Upstream AXI. The mesh router sits in the same tile and launches from a register, but its
+# valid and ready logic and the wire to the slice take up to 30% of the cycle, and we keep
+# the same share for the router on the way back. The minimum is a bare clock-to-output.
+set_input_delay -clock i_clk -max 700 $upstream_in
+set_input_delay -clock i_clk -min 40 $upstream_in
+set_output_delay -clock i_clk -max 700 $upstream_out
+set_output_delay -clock i_clk -min 10 $upstream_out
+
+# Downstream AXI crosses the tile to the memory network port, so the wires are longer than
+# upstream and get 35% of the cycle each way.
+set_input_delay -clock i_clk -max 820 $memory_in
+set_input_delay -clock i_clk -min 40 $memory_in
+set_output_delay -clock i_clk -max 820 $memory_out
+set_output_delay -clock i_clk -min 10 $memory_out
+
+# APB comes through the tile's register bus decoder, which is allowed 40% of the cycle.
+# Reads return through the same decoder.
+set_input_delay -clock i_clk -max 940 $apb_in
+set_input_delay -clock i_clk -min 40 $apb_in
+set_output_delay -clock i_clk -max 940 $apb_out
+set_output_delay -clock i_clk -min 10 $apb_out
+
+# The throttle levels and the interrupt go to the core and the interrupt controller of the
+# tile, which register them first.
+set_output_delay -clock i_clk -max 700 $sideband_out
+set_output_delay -clock i_clk -min 10 $sideband_out
+
+# The reset comes from the tile's reset synchronizer. It fans out to every control register
+# and stays unbuffered until placement, so before that it is declared false. The layout
+# steps from placement on set CRL_RESET_TIMED=1 in the environment to time it.
+set_input_delay -clock i_clk -max 600 $reset_in
+set_input_delay -clock i_clk -min 40 $reset_in
+if {![info exists ::env(CRL_RESET_TIMED)] || $::env(CRL_RESET_TIMED) != 1} {
+  set_false_path -from $reset_in
+}
+
+# Port drive and load, a mid-size buffer in and about 20 um of wire and a flop pin out
+set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y [delete_from_list [all_inputs] [get_ports i_clk]]
+set_load 4 [all_outputs]
