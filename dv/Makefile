@@ -1,0 +1,110 @@
+# Top-level testbench of the slice
+
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+include $(ROOT)/tools/tools.mk
+ifndef SIM_RANDOM_START
+include $(ROOT)/tools/sim.mk
+endif
+
+BUILD ?= $(ROOT)/build
+RESULTS ?= $(BUILD)/results.txt
+SEED ?= 1
+JOBS ?= 8
+RUN_TIMEOUT ?= 900
+VERILATOR ?= verilator
+
+# Expanded once, because they call Python
+SIM_COCOTB_CMD := $(SIM_COCOTB)
+
+RTL_DIR ?= $(ROOT)/rtl
+TB_TOP := $(ROOT)/dv/tb/crl_tb_top.sv
+TESTS_DIR := $(ROOT)/dv/tests
+MODEL_DIR := $(ROOT)/dv/model
+
+# Builds: file list, SETS, MSHRS, predictor, join, feedback
+BUILDS := default lean small
+default_CONFIG := crl_default.f 2048 48 1 1 1
+lean_CONFIG := crl_lean.f 2048 48 0 0 0
+small_CONFIG := crl_default.f 256 16 1 1 1
+
+# The whole suite runs on both shipped builds, and the tests that do not depend on
+# size run again on the small build, where MSHRs and WBB slots run out sooner.
+SUITE := test_smoke test_serial test_errors test_reset test_review test_random test_perf
+default_MODULES := $(SUITE)
+lean_MODULES := $(SUITE)
+small_MODULES := test_random test_review test_serial
+
+config = $(word $(2),$($(1)_CONFIG))
+
+sim_env = COCOTB_TOPLEVEL=crl_tb_top COCOTB_TEST_MODULES=$(2) COCOTB_RANDOM_SEED=$(SEED) \
+	PYTHONPATH=$(TESTS_DIR):$(MODEL_DIR) CRL_BUILD=$(1) CRL_SEED=$(SEED) \
+	CRL_SETS=$(call config,$(1),2) CRL_MSHRS=$(call config,$(1),3) \
+	CRL_PREDICTOR=$(call config,$(1),4) CRL_JOIN=$(call config,$(1),5) \
+	CRL_FEEDBACK=$(call config,$(1),6)
+
+SIM_RUNS := $(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(BUILD)/tb/$(b)/$(m)/results.xml))
+VL_RUNS := $(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(BUILD)/tb-verilator/$(b)/$(m)/results.xml))
+
+.PHONY: test test-verilator runs verilator-runs
+
+test:
+	@rm -f $(SIM_RUNS)
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) -f $(firstword $(MAKEFILE_LIST)) runs
+	@$(PYTHON) $(TESTS_DIR)/summary.py --results $(RESULTS) --title simulator $(SIM_RUNS)
+
+runs: $(SIM_RUNS)
+
+test-verilator:
+	@rm -f $(VL_RUNS)
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) -f $(firstword $(MAKEFILE_LIST)) verilator-runs
+	@$(PYTHON) $(TESTS_DIR)/summary.py --results $(BUILD)/results-verilator.txt --title Verilator $(VL_RUNS)
+
+verilator-runs: $(VL_RUNS)
+
+# Simulator runs, one per build and test module
+define sim_run
+$(BUILD)/tb/$(1)/$(2)/results.xml:
+	@mkdir -p $$(@D)
+	@rm -f $$(@D)/measurements.json $$(@D)/coverage.yml $$(@D)/sim.rc
+	@echo "run $(1) $(2)"
+	@cd $$(@D) && $(call sim_env,$(1),$(2)) CRL_RESULTS_DIR=$$(@D) COCOTB_RESULTS_FILE=$$@ \
+		timeout $(RUN_TIMEOUT) env $(SIM_COCOTB_CMD) $(call SIM_FILE_LIST,$(RTL_DIR)/$(call config,$(1),1)) \
+		$(TB_TOP) --top crl_tb_top \
+		$(call SIM_PARAM,SETS,$(call config,$(1),2)) $(call SIM_PARAM,MSHRS,$(call config,$(1),3)) \
+		$(call SIM_RANDOM_START,$(SEED),crl_llc_slice) > sim.log 2>&1; echo $$$$? > sim.rc
+endef
+$(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(eval $(call sim_run,$(b),$(m)))))
+
+# Verilator, one model per build, run once per test module
+COCOTB_LIB_DIR := $(shell $(PYTHON) -m cocotb_tools.config --lib-dir)
+COCOTB_SHARE := $(shell $(PYTHON) -m cocotb_tools.config --share)
+VL_GPI_USERS := $(shell $(PYTHON) -m cocotb_tools.config --libpython);$(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point)
+VL_PYTHON := $(shell $(PYTHON) -c 'import sys; print(sys.executable)')
+VL_FLAGS := --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps --assert \
+	--coverage-line --coverage-user --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
+
+define verilator_build
+$(BUILD)/tb-verilator/$(1)/obj/Vtop:
+	@mkdir -p $$(@D)
+	@echo "verilate $(1)"
+	@cd $(RTL_DIR) && $(VERILATOR) -cc --exe -Mdir $$(@D) --top-module crl_tb_top $(VL_FLAGS) \
+		-LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
+		-F $(RTL_DIR)/$(call config,$(1),1) $(TB_TOP) \
+		-GSETS=$(call config,$(1),2) -GMSHRS=$(call config,$(1),3) \
+		$(COCOTB_SHARE)/lib/verilator/verilator.cpp > $$(@D)/verilate.log 2>&1
+	@$(MAKE) --no-print-directory -s -j4 -C $$(@D) -f Vtop.mk > $$(@D)/build.log 2>&1
+endef
+$(foreach b,$(BUILDS),$(eval $(call verilator_build,$(b))))
+
+define verilator_run
+$(BUILD)/tb-verilator/$(1)/$(2)/results.xml: $(BUILD)/tb-verilator/$(1)/obj/Vtop
+	@mkdir -p $$(@D)
+	@rm -f $$(@D)/measurements.json $$(@D)/coverage.yml $$(@D)/sim.rc
+	@echo "run $(1) $(2) (Verilator)"
+	@cd $$(@D) && $(call sim_env,$(1),$(2)) CRL_RESULTS_DIR=$$(@D) COCOTB_RESULTS_FILE=$$@ \
+		PYGPI_PYTHON_BIN=$(VL_PYTHON) \
+		GPI_USERS='$(VL_GPI_USERS)' \
+		timeout $(RUN_TIMEOUT) $$< +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+		+verilator+coverage+file+$$(@D)/coverage.dat > sim.log 2>&1; echo $$$$? > sim.rc
+endef
+$(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(eval $(call verilator_run,$(b),$(m)))))

@@ -1,0 +1,91 @@
+# Test plan cover points
+
+from cocotb_coverage.coverage import CoverPoint, coverage_db
+
+FULL_STRB = (1 << 64) - 1
+
+READ_KINDS = ["demand", "prefetch", "length_error"]
+WRITE_KINDS = ["full", "partial", "no_strobe", "stash", "length_error"]
+OUTCOMES = ["hit", "miss", "wbb", "noalloc", "dropped", "prefetch_hit"]
+REVIEW_CASES = [
+    "DR-1 evicted read distance 1",
+    "DR-1 evicted read distance 2",
+    "DR-1 evicted read distance 3",
+    "DR-1 back-to-back set misses",
+    "DR-2 distance 1",
+    "DR-2 distance 2",
+    "DR-2 distance 3",
+    "DR-2 distance 4",
+    "DR-3 read",
+    "DR-3 partial write",
+    "DR-3 full write",
+    "DR-4 read",
+    "DR-4 partial write",
+    "DR-4 full write",
+    "DR-9 latency",
+    "DR-10 streaming",
+    "DR-12 read",
+    "DR-12 full write",
+    "secondary miss in WBB",
+    "demand hit on in-flight prefetch",
+]
+DR3_KINDS = ["read", "partial", "full"]
+
+
+def _read_kind(request):
+    if request.length:
+        return "length_error"
+    return "prefetch" if request.user >> 22 & 1 else "demand"
+
+
+def _write_kind(request):
+    if request.length:
+        return "length_error"
+    if request.user >> 23 & 1:
+        return "stash"
+    if request.strb == FULL_STRB:
+        return "full"
+    return "no_strobe" if request.strb == 0 else "partial"
+
+
+@CoverPoint("top.read.kind", xf=_read_kind, bins=READ_KINDS)
+@CoverPoint("top.read.partition", xf=lambda r: r.user & 0xF, bins=list(range(16)), at_least=1)
+def sample_read(request):
+    pass
+
+
+@CoverPoint("top.write.kind", xf=_write_kind, bins=WRITE_KINDS)
+def sample_write(request):
+    pass
+
+
+@CoverPoint("top.serial.outcome", xf=lambda kind: kind, bins=OUTCOMES)
+def sample_outcome(kind):
+    pass
+
+
+@CoverPoint("top.review.case", xf=lambda case: case, bins=REVIEW_CASES)
+def sample_review(case):
+    pass
+
+
+@CoverPoint("top.review.dr3", xf=lambda kind, distance: (kind, distance),
+            bins=[(k, d) for k in DR3_KINDS for d in range(5)])
+def sample_dr3(kind, distance):
+    pass
+
+
+@CoverPoint("top.reset.first_cycle", xf=lambda channel: channel, bins=["read", "write", "apb"])
+def sample_first_cycle(channel):
+    pass
+
+
+@CoverPoint("top.errors.kind", xf=lambda kind: kind,
+            bins=["read_length", "write_length", "fill_error", "write_error"])
+def sample_error(kind):
+    pass
+
+
+def export(directory):
+    directory.mkdir(parents=True, exist_ok=True)
+    coverage_db.export_to_yaml(str(directory / "coverage.yml"))

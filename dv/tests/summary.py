@@ -1,0 +1,114 @@
+#!/usr/bin/env python3
+"""Sum the top-level results, list the measurements and fail on anything missing."""
+
+import argparse
+import json
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+import yaml
+
+
+def run_name(path):
+    return f"{path.parent.parent.name}/{path.parent.name}"
+
+
+def read_cases(path):
+    cases = []
+    for case in ElementTree.parse(path).getroot().iter("testcase"):
+        failure = case.find("failure")
+        if failure is None:
+            failure = case.find("error")
+        message = None
+        if failure is not None:
+            message = (failure.get("message") or "failed").splitlines()[0]
+        cases.append((case.get("name"), message))
+    return cases
+
+
+def merge_coverage(paths):
+    hits = {}
+    for path in paths:
+        if not path.exists():
+            continue
+        data = yaml.safe_load(path.read_text()) or {}
+        for name, item in data.items():
+            bins = item.get("bins:_hits")
+            if not isinstance(bins, dict):
+                continue
+            merged = hits.setdefault(name, {})
+            for key, count in bins.items():
+                merged[key] = merged.get(key, 0) + count
+    return hits
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--results", required=True)
+    parser.add_argument("--title", default="simulator")
+    parser.add_argument("files", nargs="+")
+    args = parser.parse_args()
+
+    passed = failed = 0
+    lines = []
+    measurement_rows = []
+    for name in args.files:
+        path = Path(name)
+        if not path.exists():
+            failed += 1
+            lines.append(f"FAIL {run_name(path)}: no results file, see {path.parent / 'sim.log'}")
+            continue
+        status = path.parent / "sim.rc"
+        code = status.read_text().strip() if status.exists() else "missing"
+        if code != "0":
+            # Assertions in the RTL, a time-out or a crash show only in the exit status.
+            failed += 1
+            lines.append(f"FAIL {run_name(path)}: simulator exit status {code}, see {path.parent / 'sim.log'}")
+        try:
+            cases = read_cases(path)
+        except ElementTree.ParseError as error:
+            failed += 1
+            lines.append(f"FAIL {run_name(path)}: unreadable results ({error})")
+            continue
+        if not cases:
+            failed += 1
+            lines.append(f"FAIL {run_name(path)}: no test ran")
+        for case, message in cases:
+            if message is None:
+                passed += 1
+                lines.append(f"pass {run_name(path)}.{case}")
+            else:
+                failed += 1
+                lines.append(f"FAIL {run_name(path)}.{case}: {message}")
+        measurements = path.parent / "measurements.json"
+        if measurements.exists():
+            for key, item in json.loads(measurements.read_text()).items():
+                verdict = {True: "met", False: "MISSED", None: ""}[item.get("passed")]
+                measurement_rows.append(
+                    f"{path.parent.parent.name:8} {key:44} {item['value']:>10} "
+                    f"{str(item.get('target') or ''):>12} {verdict}"
+                )
+
+    coverage = merge_coverage(Path(name).parent / "coverage.yml" for name in args.files)
+    holes = []
+    for point, bins in sorted(coverage.items()):
+        empty = [key for key, count in bins.items() if not count]
+        if empty:
+            holes.append(f"{point}: {len(empty)} of {len(bins)} bins empty ({', '.join(map(str, empty[:6]))})")
+
+    report = [f"Top-level results ({args.title})", ""]
+    report += lines
+    report += ["", "Measurements", f"{'build':8} {'measurement':44} {'value':>10} {'target':>12}"]
+    report += measurement_rows or ["none recorded"]
+    report += ["", "Cover point holes"] + (holes or ["none"])
+    report += ["", f"{passed} passed, {failed} failed"]
+    text = "\n".join(report) + "\n"
+    Path(args.results).parent.mkdir(parents=True, exist_ok=True)
+    Path(args.results).write_text(text)
+    print(text, end="")
+    return 1 if failed or not passed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,145 @@
+# Throughput and latency targets
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+import crl_cov
+from crl_env import FULL_STRB, Env, random_line_data, user_bits
+
+HIT_RATE_TARGET = 0.85
+HIT_LATENCY_TARGET = 10
+MEMORY_LATENCY = 102
+# An MSHR is held for the memory latency plus three cycles, and the plan gives the
+# resulting streaming rate as 0.46 lines per cycle.
+HOLD_TARGET = MEMORY_LATENCY + 3
+STREAM_TARGET = 0.46
+
+
+def resident_lines(env, count, per_set=8):
+    lines = []
+    used = {}
+    rng = env.rng
+    while len(lines) < count:
+        set_index = rng.randrange(env.build.sets)
+        if used.get(set_index, 0) >= per_set:
+            continue
+        used[set_index] = used.get(set_index, 0) + 1
+        lines.append(env.build.line_of(set_index, rng.randrange(1, 1 << 16)))
+    return lines
+
+
+async def warm(env, lines):
+    for index, line in enumerate(lines):
+        env.preload(line, random_line_data(env.rng))
+        env.up.read(line, ident=index % 64)
+        if index % 32 == 31:
+            await env.drain()
+    await env.drain()
+    await env.quiesce()
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def test_hit_latency(dut):
+    env = Env(dut)
+    await env.start()
+    lines = resident_lines(env, 16)
+    await warm(env, lines)
+
+    arvalid, arready, rvalid = dut.s_axi_arvalid, dut.s_axi_arready, dut.s_axi_rvalid
+    worst = 0
+    for line in lines:
+        request = env.up.read(line, ident=1)
+        accepted = None
+        latency = None
+        for cycle in range(200):
+            await RisingEdge(dut.clk)
+            if accepted is None and arvalid.value == 1 and arready.value == 1:
+                accepted = cycle
+            elif accepted is not None and rvalid.value == 1:
+                latency = cycle - accepted
+                break
+        if latency is None:
+            env.fail(f"no RVALID for the read hit of {line:#x}")
+        await env.wait_request(request)
+        if len(env.mem.read_log) != len(lines):
+            env.fail(f"read of resident line {line:#x} went to memory")
+        worst = max(worst, latency)
+        await env.quiesce(idle=8)
+    dut._log.info("read hit latency %d cycles (target %d)", worst, HIT_LATENCY_TARGET)
+    crl_cov.sample_review("DR-9 latency")
+    env.record("read hit latency, cycles", worst, f"<= {HIT_LATENCY_TARGET}", worst <= HIT_LATENCY_TARGET)
+    env.finish()
+    if worst > HIT_LATENCY_TARGET:
+        env.fail(f"unloaded read hit latency {worst} cycles, target {HIT_LATENCY_TARGET}")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_hit_throughput(dut):
+    env = Env(dut)
+    await env.start()
+    lines = resident_lines(env, 512)
+    await warm(env, lines)
+
+    rng = env.rng
+    sent = []
+    for index in range(3000):
+        line = rng.choice(lines)
+        user = user_bits(part=index % 4, core=index % 16)
+        if rng.random() < 0.7:
+            sent.append(env.up.read(line, ident=index % 64, user=user))
+        else:
+            strb = FULL_STRB if rng.random() < 0.5 else 0xFFFF_0000
+            sent.append(env.up.write(line, random_line_data(rng), strb, ident=index % 64, user=user))
+    await env.drain()
+    accepts = sorted(request.accept_cycle for request in sent)
+
+    # Skip the first and last 200 acceptances, where the queues fill and drain.
+    window = accepts[200:-200]
+    rate = (len(window) - 1) / (window[-1] - window[0])
+    misses = len(env.mem.read_log) - len(lines)
+    dut._log.info("all-hit acceptance %.3f requests per cycle, %d memory reads", rate, misses)
+    passed = rate >= HIT_RATE_TARGET
+    env.record("all-hit requests per cycle", round(rate, 3), f">= {HIT_RATE_TARGET}", passed)
+    env.finish()
+    if misses:
+        env.fail(f"{misses} memory reads during the all-hit run")
+    if not passed:
+        env.fail(f"all-hit acceptance {rate:.3f} requests per cycle, target {HIT_RATE_TARGET}")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_streaming_misses(dut):
+    env = Env(dut, latency=MEMORY_LATENCY)
+    await env.start()
+    misses = 1200
+    lines = [env.build.line_of(index % env.build.sets, 0x40 + index // env.build.sets) for index in range(misses)]
+    for index, line in enumerate(lines):
+        env.up.read(line, ident=index % 128, user=user_bits(part=index % 4))
+    await env.drain(limit=400000)
+
+    fills = env.mem.fill_log
+    if len(fills) != misses:
+        env.fail(f"{len(fills)} fills for {misses} misses")
+    steady = fills[200:-200]
+    rate = (len(steady) - 1) / (steady[-1][0] - steady[0][0])
+    hold = max(latency for _, _, _, latency in steady) + 3
+
+    reuse = {}
+    last_issue = {}
+    for cycle, _, ident in env.mem.read_log:
+        if ident in last_issue:
+            reuse.setdefault(ident, []).append(cycle - last_issue[ident])
+        last_issue[ident] = cycle
+    intervals = [gap for gaps in reuse.values() for gap in gaps]
+    dut._log.info("streaming %.3f lines per cycle, MSHR hold %d cycles, ARID reuse min %d mean %.1f",
+                  rate, hold, min(intervals), sum(intervals) / len(intervals))
+    crl_cov.sample_review("DR-10 streaming")
+    env.record("streaming misses, lines per cycle", round(rate, 3), f">= {STREAM_TARGET}",
+               rate >= STREAM_TARGET)
+    env.record("MSHR hold time, cycles", hold, f"<= {HOLD_TARGET}", hold <= HOLD_TARGET)
+    env.record("MSHR reuse interval min, cycles", min(intervals))
+    env.finish()
+    if rate < STREAM_TARGET:
+        env.fail(f"streaming {rate:.3f} lines per cycle, target {STREAM_TARGET}")
+    if hold > HOLD_TARGET:
+        env.fail(f"MSHR hold {hold} cycles, target {HOLD_TARGET}")
