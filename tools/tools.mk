@@ -12,14 +12,13 @@ SIM := poppy
 SIM_RUN := $(SIM) sim --timescale 1ns/1ps
 
 # cocotb on the simulator goes through cocotb's Icarus VPI library. The simulator exits 1 on
-# a failed assertion but 0 on a failed cocotb test, so keep its exit code and follow every
-# run with SIM_RESULTS on its results file.
+# a failed assertion but 0 on a failed cocotb test, so a run must check both its exit code
+# and its results file.
 COCOTB_CONFIG = $(PYTHON) -m cocotb_tools.config
 COCOTB_PYTHON = $(shell $(PYTHON) -c 'import sys; print(sys.executable)')
 COCOTB_GPI_USERS = $(shell $(COCOTB_CONFIG) --libpython);$(shell $(COCOTB_CONFIG) --pygpi-entry-point)
 SIM_COCOTB = PYGPI_PYTHON_BIN=$(COCOTB_PYTHON) GPI_USERS='$(COCOTB_GPI_USERS)' \
 	$(SIM_RUN) -vpi $(shell $(COCOTB_CONFIG) --lib-name-path vpi icarus)
-SIM_RESULTS = $(PYTHON) $(TOOLS_DIR)/sim_results.py
 
 # Layout runs the OpenROAD flow scripts with this executable as OPENROAD_EXE
 LAYOUT_EXE = $(or $(shell command -v laypnr),$(error layout executable laypnr not found))
