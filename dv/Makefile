@@ -50,14 +50,14 @@ VL_RUNS := $(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(BUILD)/tb-verilat
 test:
 	@rm -f $(SIM_RUNS)
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) -f $(firstword $(MAKEFILE_LIST)) runs
-	@$(PYTHON) $(TESTS_DIR)/summary.py --results $(RESULTS) --title simulator $(SIM_RUNS)
+	@$(PYTHON) $(TESTS_DIR)/summary.py --known $(TESTS_DIR)/known_failures.txt --results $(RESULTS) --title simulator $(SIM_RUNS)
 
 runs: $(SIM_RUNS)
 
 test-verilator:
 	@rm -f $(VL_RUNS)
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) -f $(firstword $(MAKEFILE_LIST)) verilator-runs
-	@$(PYTHON) $(TESTS_DIR)/summary.py --results $(BUILD)/results-verilator.txt --title Verilator $(VL_RUNS)
+	@$(PYTHON) $(TESTS_DIR)/summary.py --known $(TESTS_DIR)/known_failures.txt --results $(BUILD)/results-verilator.txt --title Verilator $(VL_RUNS)
 
 verilator-runs: $(VL_RUNS)
 

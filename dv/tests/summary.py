@@ -27,6 +27,18 @@ def read_cases(path):
     return cases
 
 
+def read_known(path):
+    """Tests that fail for a reason listed in the known issues: name, then the reason."""
+    known = {}
+    if path and Path(path).exists():
+        for line in Path(path).read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
 def merge_coverage(paths):
     hits = {}
     for path in paths:
@@ -47,10 +59,12 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--results", required=True)
     parser.add_argument("--title", default="simulator")
+    parser.add_argument("--known", default=None)
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
+    known = read_known(args.known)
 
-    passed = failed = 0
+    passed = failed = known_failed = 0
     lines = []
     measurement_rows = []
     for name in args.files:
@@ -78,6 +92,9 @@ def main():
             if message is None:
                 passed += 1
                 lines.append(f"pass {run_name(path)}.{case}")
+            elif f"{run_name(path)}.{case}" in known:
+                known_failed += 1
+                lines.append(f"KNOWN {run_name(path)}.{case}: {message}")
             else:
                 failed += 1
                 lines.append(f"FAIL {run_name(path)}.{case}: {message}")
@@ -102,6 +119,7 @@ def main():
     report += ["", "Measurements", f"{'build':8} {'measurement':44} {'value':>10} {'target':>12}"]
     report += measurement_rows or ["none recorded"]
     report += ["", "Cover point holes"] + (holes or ["none"])
+    report += ["", f"{known_failed} known failures, listed in doc/known_issues.rst"]
     report += ["", f"{passed} passed, {failed} failed"]
     text = "\n".join(report) + "\n"
     Path(args.results).parent.mkdir(parents=True, exist_ok=True)
