@@ -411,6 +411,10 @@ module crl_tag_outcome
       if (is_write) begin
         o_state_word[i_hit_way].dirty = 1'b1;
       end
+    end else if (merge_mshr && is_write && !i_mshr.no_allocate) begin
+      // A prefetch allocated the way clean, so the merged write must mark it dirty here
+      o_state_write = 1'b1;
+      o_state_word[i_mshr.way].dirty = 1'b1;
     end
   end
 
