@@ -26,10 +26,28 @@ REVIEW_CASES = [
     "DR-10 streaming",
     "DR-12 read",
     "DR-12 full write",
+    "R-1 fill before queued hit",
+    "R-3 partial write",
+    "R-3 full write",
     "secondary miss in WBB",
     "demand hit on in-flight prefetch",
 ]
 DR3_KINDS = ["read", "partial", "full"]
+PARTITION_CASES = [
+    "way masks",
+    "maximum occupancy",
+    "minimum occupancy",
+    "stash allocation",
+    "stash hit on another partition",
+    "mask change in flight",
+    "promotion by another partition",
+    "prefetch cap",
+    "DR-6 maximum",
+    "DR-6 minimum",
+    "DR-7 reservation",
+    "DR-8 tracker share",
+    "random invariants",
+]
 
 
 def _read_kind(request):
@@ -83,6 +101,11 @@ def sample_first_cycle(channel):
 @CoverPoint("top.errors.kind", xf=lambda kind: kind,
             bins=["read_length", "write_length", "fill_error", "write_error"])
 def sample_error(kind):
+    pass
+
+
+@CoverPoint("top.partition.case", xf=lambda case: case, bins=PARTITION_CASES)
+def sample_partition(case):
     pass
 
 

@@ -1,7 +1,7 @@
 # Directed cases from the design review, checked through the data view
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 import crl_cov
 from crl_env import FULL_STRB, LINE_BYTES, OKAY, SLVERR, Env, random_line_data, user_bits
@@ -59,6 +59,36 @@ async def wait_memory_read(env, line, limit=2000):
     env.fail(f"no memory read of {line:#x}")
 
 
+async def place(env, steps):
+    """Queue each (offset, issue) on the falling edge `offset` cycles from now."""
+    requests = []
+    now = 0
+    await FallingEdge(env.clock)
+    for offset, issue_request in sorted(steps, key=lambda step: step[0]):
+        while now < offset:
+            await FallingEdge(env.clock)
+            now += 1
+        requests.append(issue_request())
+    return requests
+
+
+async def wait_accepted(env, requests, limit=2000):
+    for _ in range(limit):
+        if all(request.accept_cycle is not None for request in requests):
+            return
+        await FallingEdge(env.clock)
+    waiting = [request.describe() for request in requests if request.accept_cycle is None]
+    env.fail(f"not accepted within {limit} cycles: {'; '.join(waiting[:3])}")
+
+
+def shadow_of(env, lines):
+    """A model in exact mode holding lines as installed one at a time by fill_set."""
+    shadow = env.build.make_model()
+    for line in lines:
+        shadow.serial_write(line, bytes(LINE_BYTES), FULL_STRB, 0)
+    return shadow
+
+
 def distance(env, first, second, wanted, what):
     seen = second.accept_cycle - first.accept_cycle
     if seen != wanted:
@@ -76,21 +106,31 @@ async def test_dr1_evicted_line_read(dut):
     await env.start()
     sets = Sets(env)
 
+    # A slow write response keeps the evicted line in the WBB until the read is done.
+    env.mem.write_latency = 200
     for gap in (1, 2, 3):
         set_index = sets.take()
         lines = await fill_set(env, set_index)
+        victim = lines[0]
         newcomer = env.build.line_of(set_index, 0x100)
         env.preload(newcomer, random_line_data(env.rng))
+        expected = shadow_of(env, lines).serial_read(newcomer, 0).victim
         writes = len(env.mem.write_log)
-        miss = env.up.read(newcomer, ident=1)
-        await ClockCycles(env.clock, gap)
-        victim_read = env.up.read(lines[0], ident=2)
+        reads = len(env.mem.read_log)
+        miss, victim_read = await place(env, [
+            (0, lambda: env.up.read(newcomer, ident=1)),
+            (gap, lambda: env.up.read(victim, ident=2)),
+        ])
         await settle(env)
-        distance(env, miss, victim_read, gap, f"DR-1 read of evicted {lines[0]:#x}")
-        if not wrote_back(env, lines[0], writes):
-            env.fail(f"DR-1: the miss to {newcomer:#x} did not evict way 0 ({lines[0]:#x}) as SRRIP says")
+        distance(env, miss, victim_read, gap, f"DR-1 read of evicted {victim:#x}")
+        if expected != victim or not wrote_back(env, victim, writes):
+            env.fail(f"DR-1: the miss to {newcomer:#x} did not write back way 0 ({victim:#x}), "
+                     f"model victim {expected:#x}")
+        if any(line == victim for _, line, _ in env.mem.read_log[reads:]):
+            env.fail(f"DR-1: read of {victim:#x} {gap} cycles behind its eviction went to memory")
         crl_cov.sample_review(f"DR-1 evicted read distance {gap}")
         await read_back(env, lines + [newcomer])
+    env.mem.write_latency = 6
 
     # Two misses to one set back to back must take different ways.
     for kind in ("read", "partial"):
@@ -100,14 +140,30 @@ async def test_dr1_evicted_line_read(dut):
         second = env.build.line_of(set_index, 0x201)
         for line in (first, second):
             env.preload(line, random_line_data(env.rng))
+        shadow = shadow_of(env, lines)
         if kind == "read":
-            one = env.up.read(first, ident=1)
-            two = env.up.read(second, ident=2)
+            victims = {shadow.serial_read(line, 0).victim for line in (first, second)}
+            steps = [(0, lambda: env.up.read(first, ident=1)), (1, lambda: env.up.read(second, ident=2))]
         else:
-            one = env.up.write(first, random_line_data(env.rng), PARTIAL, ident=1)
-            two = env.up.write(second, random_line_data(env.rng), PARTIAL, ident=2)
+            victims = {shadow.serial_write(line, bytes(LINE_BYTES), PARTIAL, 0).victim
+                       for line in (first, second)}
+            steps = [(0, lambda: env.up.write(first, random_line_data(env.rng), PARTIAL, ident=1)),
+                     (1, lambda: env.up.write(second, random_line_data(env.rng), PARTIAL, ident=2))]
+        writes = len(env.mem.write_log)
+        one, two = await place(env, steps)
         await settle(env)
         distance(env, one, two, 1, f"DR-1 back-to-back {kind} misses")
+        seen = {line for _, line, _, strb in env.mem.write_log[writes:] if strb == FULL_STRB}
+        if seen != victims:
+            env.fail(f"DR-1 back-to-back {kind} misses wrote back {sorted(map(hex, seen))}, "
+                     f"model victims {sorted(map(hex, victims))}")
+
+        # Both newcomers must still be cached, so reading them goes nowhere near memory.
+        reads = len(env.mem.read_log)
+        await read_back(env, [first, second])
+        refetched = [hex(line) for _, line, _ in env.mem.read_log[reads:]]
+        if refetched:
+            env.fail(f"DR-1 back-to-back {kind} misses: {refetched} lost from the cache")
         crl_cov.sample_review("DR-1 back-to-back set misses")
         await read_back(env, lines + [first, second])
     env.finish()
@@ -206,33 +262,60 @@ async def test_dr4_victim_with_bank_contention(dut):
     env = Env(dut)
     await env.start()
     sets = Sets(env, start=384)
+    build = env.build
+
+    # One cached line in each of six other sets of bank 1, hit by partial writes below
+    busy = []
+    for index in range(6):
+        line = build.line_of((sets.take(bank=1) + build.sets // 2) % build.sets, 0x600 + index)
+        env.preload(line, random_line_data(env.rng))
+        env.up.write(line, random_line_data(env.rng), FULL_STRB)
+        busy.append(line)
+    await settle(env)
+
+    tag = 0x680
     for kind in ("read", "partial", "full"):
         for gap in (1, 2, 3):
             set_index = sets.take(bank=1)
             lines = await fill_set(env, set_index)
-            busy = []
-            for index in range(6):
-                other = env.build.line_of((set_index + 4 * (index + 1)) % env.build.sets, 0x600 + index)
-                env.preload(other, random_line_data(env.rng))
-                busy.append(other)
-                env.up.write(other, random_line_data(env.rng), FULL_STRB)
-            await settle(env)
-
-            # Partial write hits keep the bank busy with read-modify-writes.
-            for other in busy:
-                env.up.write(other, random_line_data(env.rng), PARTIAL, ident=7)
-            newcomer = env.build.line_of(set_index, 0x700)
+            victim = lines[0]
+            newcomer = build.line_of(set_index, 0x700)
             env.preload(newcomer, random_line_data(env.rng))
-            miss = env.up.read(newcomer, ident=1)
-            await ClockCycles(env.clock, len(busy) + gap)
-            victim_op = issue(env, kind, lines[0])
+            expected = shadow_of(env, lines).serial_read(newcomer, 0).victim
+
+            # Two fills of the bank wait in memory and land just after the miss.
+            fills = []
+            for line in busy[:2]:
+                fill = build.line_of(build.set_of(line), tag)
+                tag += 1
+                env.preload(fill, random_line_data(env.rng))
+                env.mem.hold(fill)
+                env.up.read(fill, ident=3)
+                fills.append(fill)
+            for fill in fills:
+                await wait_memory_read(env, fill)
+
+            # The partial write hits fill the bank queue with read-modify-writes, and the miss
+            # comes right after them, so its victim read waits behind them.
+            writes = len(env.mem.write_log)
+            hits = [env.up.write(line, random_line_data(env.rng), PARTIAL, ident=7) for line in busy]
+            await wait_accepted(env, hits)
+
+            def evict():
+                for fill in fills:
+                    env.mem.release(fill)
+                return env.up.read(newcomer, ident=1)
+
+            miss, victim_op = await place(env, [(0, evict), (gap, lambda: issue(env, kind, victim))])
             await settle(env)
-            seen = victim_op.accept_cycle - miss.accept_cycle
-            if not 1 <= seen <= 4:
-                env.fail(f"DR-4 {kind}: victim request {seen} cycles behind the evicting miss")
+            distance(env, miss, victim_op, gap, f"DR-4 {kind} of the victim")
+            # A full write may cancel the entry before it is sent, so only the others must reach memory.
+            evicted = any(line == victim for _, line, _, _ in env.mem.write_log[writes:])
+            if expected != victim or not (evicted or kind == "full"):
+                env.fail(f"DR-4 {kind}: the miss to {newcomer:#x} did not write back {victim:#x}")
             crl_cov.sample_review({"read": "DR-4 read", "partial": "DR-4 partial write",
                                    "full": "DR-4 full write"}[kind])
-            await read_back(env, lines + busy + [newcomer])
+            await read_back(env, lines + busy + fills + [newcomer])
     env.finish()
 
 
@@ -341,4 +424,140 @@ async def test_demand_hit_on_inflight_prefetch(dut):
             env.fail(f"demand {kind} on an in-flight prefetch answered {demand.resp}")
         crl_cov.sample_review("demand hit on in-flight prefetch")
         await read_back(env, [line])
+    env.finish()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_r1_clean_victim_refill_behind_queued_hit(dut):
+    # Memory answers within two cycles, so the new line's fill is back as early as it can be.
+    env = Env(dut, latency=2)
+    await env.start()
+    sets = Sets(env, start=896)
+    build = env.build
+
+    # One dirty line in each of four other sets of bank 2
+    busy = []
+    for index in range(4):
+        line = build.line_of((sets.take(bank=2) + build.sets // 2) % build.sets, 0xB00 + index)
+        env.preload(line, random_line_data(env.rng))
+        env.up.write(line, random_line_data(env.rng), FULL_STRB)
+        busy.append(line)
+    await settle(env)
+
+    reached = set()
+    tag = 0xB80
+    for gap in (1, 2, 3):
+        for hit_count in (1, 2, 3):
+            set_index = sets.take(bank=2)
+            lines = await fill_set(env, set_index, dirty=False)
+            await read_back(env, lines)
+            old = lines[0]
+            newcomer = build.line_of(set_index, 0xC00)
+            env.preload(newcomer, random_line_data(env.rng))
+            shadow = shadow_of(env, lines)
+            for line in lines + [old]:
+                shadow.serial_read(line, 0)
+            if shadow.serial_read(newcomer, 0).victim != old:
+                env.fail(f"R-1: the model does not evict {old:#x} for {newcomer:#x}")
+
+            # Four fills of the bank are held in memory and land while the hit is queued.
+            fills = []
+            for line in busy:
+                fill = build.line_of(build.set_of(line), tag)
+                tag += 1
+                env.preload(fill, random_line_data(env.rng))
+                env.mem.hold(fill)
+                env.up.read(fill, ident=3)
+                fills.append(fill)
+            for fill in fills:
+                await wait_memory_read(env, fill)
+
+            # Read-modify-writes ahead of the hit, short of filling the four-entry bank queue
+            hits = [env.up.write(line, random_line_data(env.rng), PARTIAL, ident=7) for line in busy[:hit_count]]
+            await wait_accepted(env, hits)
+
+            def queue_hit():
+                for fill in fills:
+                    env.mem.release(fill)
+                return env.up.read(old, ident=1)
+
+            reads = len(env.mem.read_log)
+            fill_beats = len(env.mem.fill_log)
+            queued, miss = await place(env, [(0, queue_hit), (gap, lambda: env.up.read(newcomer, ident=2))])
+            await settle(env)
+            distance(env, queued, miss, gap, "R-1 miss behind the queued hit")
+
+            # The old line's read may be decided after the miss, and then it misses too. We count
+            # the case as set up when it hit and the new line's fill beat came before its R beat.
+            # The bank queue holds four requests, so the hit cannot be held back for long, and on
+            # this design the margin stays within three cycles, reached at distances 1 and 2 only.
+            hit = not any(line == old for _, line, _ in env.mem.read_log[reads:])
+            beat = next(cycle for cycle, line, _, _ in env.mem.fill_log[fill_beats:] if line == newcomer)
+            if hit and beat < queued.done_cycle:
+                reached.add(gap)
+                crl_cov.sample_review("R-1 fill before queued hit")
+
+            reads = len(env.mem.read_log)
+            await read_back(env, [old])
+            if not any(line == old for _, line, _ in env.mem.read_log[reads:]):
+                env.fail(f"R-1: {old:#x} still cached after the miss to {newcomer:#x} should have evicted it")
+            await read_back(env, lines + busy + fills + [newcomer])
+    if not reached:
+        env.fail("R-1: no fill beat came before the queued hit returned, the case was never set up")
+    env.finish()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_r3_same_line_waiter_with_all_mshrs_busy(dut):
+    env = Env(dut)
+    await env.start()
+    sets = Sets(env, start=1152)
+    build = env.build
+    tag = 0xD00
+
+    for kind in ("partial", "full"):
+        for waiters in (1, 2):
+            # Every MSHR holds a demand read whose fill is held in memory.
+            held = []
+            for index in range(build.mshrs):
+                line = build.line_of(sets.take(), tag)
+                env.preload(line, random_line_data(env.rng))
+                env.mem.hold(line)
+                held.append(env.up.read(line, ident=16 + index))
+            for request in held:
+                await wait_memory_read(env, request.line)
+            target = held[0].line
+
+            # Reads to other lines wait for any MSHR, then the write to the held line waits behind
+            # its read target, and a later read of that line depends on the write.
+            others = []
+            for index in range(waiters):
+                line = build.line_of(sets.take(), tag + 1)
+                env.preload(line, random_line_data(env.rng))
+                others.append(line)
+            tag += 2
+            waiting = [env.up.read(line, ident=1 + index) for index, line in enumerate(others)]
+            await wait_accepted(env, waiting)
+            write = issue(env, kind, target)
+            await wait_accepted(env, [write])
+            follower = env.up.read(target, ident=4)
+            await ClockCycles(env.clock, 40)
+            if any(request.done.is_set() for request in waiting + [follower]):
+                env.fail("R-3: a read finished while every MSHR was busy")
+            if any(line in env.mem.reads_in_flight.values() for line in others):
+                env.fail(f"R-3: a memory read was issued with all {build.mshrs} MSHRs busy")
+
+            # Freeing the one MSHR must complete the oldest waiter and the write, while every
+            # other fill is still held, so nothing else can wake them. The cycle watchdog stands
+            # down while memory holds a fill, so each wait here carries its own limit.
+            env.mem.release(target)
+            await env.wait_request(held[0], limit=400)
+            await env.wait_request(waiting[0], limit=400)
+            await env.wait_request(follower, limit=400)
+            crl_cov.sample_review({"partial": "R-3 partial write", "full": "R-3 full write"}[kind])
+
+            for request in held[1:]:
+                env.mem.release(request.line)
+            await settle(env)
+            await read_back(env, [request.line for request in held] + others)
     env.finish()
