@@ -1,0 +1,144 @@
+Design review
+=============
+
+Before the RTL was written, the plan was given to reviewers who had no part in it, with only the
+requirements and the plan. They worked concrete cases through it and reported the faults they could
+show. A second reading of the plan added cases R-1 to R-4. Each row gives the failing case, its
+severity, the fix now in the design (or the reason for none), and the test or run that covers it.
+Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs are ``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - A miss at T3 evicts dirty line B into a new WBB entry while a read of B is at T2. Its WBB
+       compare ran before the entry existed, so it reads stale B from memory. A second miss to the
+       set at T2 picks the same way.
+     - critical
+     - Every T3 change reaches younger ops. Tag writes mark younger ops of the set stale, and they
+       replay. The state word is forwarded.
+     - ``test_dr1_evicted_line_read``, pipeline model
+   * - DR-2
+     - A write hit sets a way dirty at T3 while a miss to the set reads the old state word, evicts
+       the way clean and loses the write.
+     - critical
+     - State words are forwarded from the write register to every younger op of the set, and no
+       state RAM read in the cycle of its write is used.
+     - ``test_dr2_write_hit_then_miss``, pipeline model
+   * - DR-3
+     - A write merges into an MSHR after its merged line was read out, or a read merges and never
+       gets data.
+     - critical
+     - An MSHR refuses merges from the cycle its fill beat is taken. A fill beat is not taken in a
+       cycle where T3 merges into that MSHR or the cycle after. Lookups that find the line in a fill
+       slot replay.
+     - ``test_dr3_requests_around_fill_beat``, message model
+   * - DR-4
+     - A partial write merges into a reserved WBB entry and is overwritten by the victim data, or a
+       full write cancels an entry whose victim data then lands in another line's entry.
+     - critical
+     - Read hits, merges and overtakes act only on entries holding data. A lookup on a reserved
+       entry waits for its data. Only an unsent entry holding data is cancelled.
+     - ``test_dr4_victim_with_bank_contention``, message model
+   * - DR-5
+     - A maintenance pass over a set with 13 or more dirty lines needs more WBB entries than the cap
+       and never completes.
+     - critical
+     - One pass handles every clean line in scope and at most one dirty line, then repeats the set.
+     - not built yet (maintenance)
+   * - DR-6
+     - Two allocations by one partition in back-to-back cycles both pass the maximum-occupancy check
+       against the old count.
+     - major
+     - Occupancy is checked at T3 against counts that include every older allocation.
+     - not built yet (partition limits)
+   * - DR-7
+     - A shared replay queue fills with one partition's misses and shuts ingress for all, and waking
+       every waiter steals the issue slots.
+     - critical
+     - No replay queue. Each op keeps its request table entry until a final outcome, and a freed
+       capacity resource wakes one allowed waiter.
+     - isolation test not built yet (partitions)
+   * - DR-8
+     - A read tracker without a per-partition bound fills with one partition's reads.
+     - major
+     - 128 tracker entries shared by the MSHR rule with four guaranteed per partition.
+     - read tracker unit test (``dv/unit/responses``); isolation test not built yet
+   * - DR-9
+     - Hit data written to the response buffer and read back takes 11 to 12 cycles.
+     - major
+     - Data for a chain head goes straight to the R register when R is idle.
+     - ``test_hit_latency``
+   * - DR-10
+     - An MSHR held through the whole fill gives 0.45 lines per cycle, short of 0.47.
+     - major
+     - The MSHR frees two cycles after its fill beat, and a fill slot finishes the work. About 0.46
+       lines per cycle remain with a 102-cycle memory, which is stated in the known issues.
+     - ``test_streaming_misses``
+   * - DR-11
+     - A flush reports done while a victim waits in the WBB, or before a held write reached T3.
+     - major
+     - A command starts after every earlier write left T3 and completes after the WBB entries
+       present at the end of the walk drain.
+     - not built yet (maintenance)
+   * - DR-12
+     - After an error fill the MSHR frees before the way is invalidated, so a read hits old bytes or a
+       full write is discarded.
+     - critical
+     - The fill slot stays valid until the internal invalidate has left T3, and the invalidate checks
+       that the way still holds the line.
+     - ``test_dr12_error_fill_then_access``
+   * - DR-13
+     - A maintenance command starts during the init walk.
+     - minor
+     - A start is refused while the init walk runs.
+     - not built yet (maintenance)
+   * - DR-14
+     - Clearing 16K predictor counters takes 16,384 cycles.
+     - minor
+     - Eight counters per RAM word, cleared in 2,048 cycles.
+     - not built yet (predictor)
+   * - R-1
+     - A fill overwrites a clean victim's way before an older queued read hit of that way has read
+       it, because only dirty victims were waited for.
+     - critical
+     - Every allocation queues a marker to its bank, and the fill is written only after the marker
+       completed.
+     - ``test_r1_clean_victim_refill_behind_queued_hit``
+   * - R-2
+     - During a flush, an overtaking full-line write cancels a flushed entry, so memory stays stale
+       after completion.
+     - major
+     - While a clean or flush runs, an overtake does not cancel any WBB entry.
+     - not built yet (maintenance); rule in the specification
+   * - R-3
+     - All MSHRs busy. A write waits for MSHR 5 to finish, but the one wake of its release goes to a
+       read waiting for any MSHR, and the write sleeps forever.
+     - critical
+     - Waits on one particular MSHR, WBB entry or fill slot are woken together. The one-wake rule
+       applies only to waits for free capacity.
+     - ``test_r3_same_line_waiter_with_all_mshrs_busy``
+   * - R-4
+     - A flush stays on one set forever while a core keeps missing into it or keeps dirtying lines.
+     - major
+     - At the first visit the in-scope ways of the set are recorded, and the engine moves on once
+       each was handled or reallocated.
+     - not built yet (maintenance); rule in the specification
+   * - M-1
+     - (message model) A full-line write overtakes a sent WBB entry and allocates the line. A later
+       read finds the sent entry first and returns the old data.
+     - critical
+     - A tag hit takes precedence over a WBB match.
+     - message model
+   * - M-2
+     - (message model) Two MSHRs take fill beats while one fill slot is free, and the second hand-over
+       finds no slot with its merges already closed.
+     - critical
+     - A fill slot is reserved for an MSHR when its fill beat is taken.
+     - message model

@@ -1,0 +1,88 @@
+# Corrie-LLC
+
+Corrie-LLC is one slice of a shared last-level cache: 2 MiB, 16 ways, 64-byte lines, in hand-written
+SystemVerilog. Sixteen slices sit on the mesh of a 16-core analytics processor, one per core tile, in
+front of four DDR5 channels. The slice is physically addressed and memory-side, below the home-node
+directories, and sees demand and prefetch reads, full and partial writes, stash writes and (later)
+maintenance operations. It has an AXI4 slave upstream, an AXI4 master downstream and APB4 registers,
+all on one clock at a target of 425 MHz in ASAP7.
+
+```
+        AXI4 slave (AR, AW, W)                              APB4
+               |                                              |
+         +-----v------+  issue   +------------+  config  +----v------+
+         |  ingress   |--------->|    tag     |<---------| registers |
+         | table, WRR |<-result--|  pipeline  |--stats-->|           |
+         +-----+------+          |  T0 .. T3  |          +-----------+
+               | B, trackers     +--+---+--+--+
+         +-----v------+  data       |   |  |
+         | responses  |<------------+   |  +------------+
+         |  (R)       |<--+       +-----v-----+   +-----v-----+
+         +------------+   |       |   MSHR    |   |    WBB    |--> AXI4 master AW, W, B
+                          +-------|  file and |   +-----^-----+
+                          |       | fill slots|         | victims
+                    +-----+-----+ +-----+-----+         |
+                    |   data    |<------+ fill  --------+
+                    |   banks   |               AXI4 master AR, R
+                    +-----------+
+```
+
+## Features in this release
+
+- 2,048 sets of 16 ways, 31-bit tags, SRRIP replacement with 2-bit RRPV, four data banks.
+- AXI4 slave with 48-bit addresses, 512-bit data and 8-bit IDs; one request accepted per cycle, reads of
+  one ID returned in order, hits passing misses across IDs, posted writes with B in acceptance order.
+- 32-entry request table in 16 per-partition queues with same-line ordering, weighted round-robin issue
+  and replay without a replay queue.
+- 48 MSHRs with up to four merged targets, write strobes merged into fills, at most 12 prefetch misses,
+  prefetches dropped rather than replayed, promotion of a prefetch miss on a demand merge.
+- 16-entry write-back buffer with read hits, partial merges and full-line overtakes, one write per line
+  in flight downstream.
+- Error handling: SLVERR for bursts, error fills with their write bytes sent on to memory, sticky error
+  registers with the failing address and an interrupt.
+- APB4 registers: identification, build, per-partition configuration and counters. See
+  `doc/interface.rst` for which configuration fields take effect in this release.
+- Build parameters: `SETS` and `MSHRS` (2,048 and 48; 256 and 16 for layout), and `PREDICTOR_EN`,
+  `JOIN_EN`, `FEEDBACK_EN`. Two builds ship: the default build and the lean build, which clears all
+  three options.
+
+Not yet in this release: the insertion predictor, prefetch feedback, the join partition, maintenance
+operations, and the partition features that are not listed in `doc/interface.rst` as working. They are
+listed in `doc/known_issues.rst`.
+
+## Measured results
+
+| target | requirement | measured | make target |
+|---|---|---|---|
+| requests accepted per cycle, all hits, no backpressure | at least 0.85 | see below | `make test` |
+| unloaded read-hit latency, AR handshake to RVALID | at most 10 cycles | see below | `make test` |
+| streaming misses with a 102-cycle memory, lines per cycle | 0.47 (12.8 GB/s) | see below | `make test` |
+| worst setup slack at 425 MHz, full size | 0 ps or better | see below | `make synth` |
+
+## Using the repository
+
+The test command is `make ci`, which runs lint, the unit and top-level tests, and the synthesis lint.
+CI runs `.ci/run`, which installs the Python packages into a virtual environment under `build/` and then
+calls `make ci`.
+
+| target | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the default and lean builds |
+| `make test` | unit testbenches and the cocotb top-level suite on both builds and the small build |
+| `make elab` | synthesis lint of the whole design: no latch, loop, undriven or multiply driven net |
+| `make model` | the two Murphi protocol models (needs Debian's `rumur`; not run in CI) |
+| `make mutants` | planted one-line faults against their tests (not run in CI) |
+| `make synth` | full-size synthesis with ASAP7 SRAM macros at 425 MHz (not run in CI) |
+
+The tools behind each step, and their versions, are listed in `tools/README.rst`. The documents are in
+`doc/`: the interface specification, the microarchitecture and unit pages, the register map, the
+design review, synthesis, verification and the known issues.
+
+| folder | contents |
+|---|---|
+| `rtl/` | the RTL, one module per file, and the file lists of the two builds |
+| `dv/` | reference model, cocotb top-level tests, unit testbenches, protocol models, mutants |
+| `doc/` | specification and design documents (reStructuredText) |
+| `include/` | C register header |
+| `syn/` | timing constraints and library settings |
+| `tools/` | everything that names the team's synthesis, layout, simulation and equivalence tools |
