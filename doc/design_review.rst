@@ -57,19 +57,19 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
        against the old count.
      - major
      - Occupancy is checked at T3 against counts that include every older allocation.
-     - not built yet (partition limits)
+     - ``test_dr6_back_to_back_at_limits``, ``test_random_partition_invariants``
    * - DR-7
      - A shared replay queue fills with one partition's misses and shuts ingress for all, and waking
        every waiter steals the issue slots.
      - critical
      - No replay queue. Each op keeps its request table entry until a final outcome, and a freed
        capacity resource wakes one allowed waiter.
-     - isolation test not built yet (partitions)
+     - ``test_dr7_reserved_mshrs``, ``test_isolation`` (``make isolation``)
    * - DR-8
      - A read tracker without a per-partition bound fills with one partition's reads.
      - major
      - 128 tracker entries shared by the MSHR rule with four guaranteed per partition.
-     - read tracker unit test (``dv/unit/responses``); isolation test not built yet
+     - ``test_dr8_tracker_share``, read tracker unit test (``dv/unit/responses``)
    * - DR-9
      - Hit data written to the response buffer and read back takes 11 to 12 cycles.
      - major
@@ -135,10 +135,18 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
        read finds the sent entry first and returns the old data.
      - critical
      - A tag hit takes precedence over a WBB match.
-     - message model
+     - ``test_pm1_read_after_sent_overtake``, message model
    * - M-2
      - (message model) Two MSHRs take fill beats while one fill slot is free, and the second hand-over
        finds no slot with its merges already closed.
      - critical
      - A fill slot is reserved for an MSHR when its fill beat is taken.
-     - message model
+     - ``test_pm2_beats_for_last_fill_slot``, message model
+   * - PM-3
+     - (pipeline model) The pending-fill mask is formed at T2. When the last pending fill of an op's
+       candidate ways lands at the end of its T2 cycle, T3 makes it wait for any fill, but that wake
+       was given a cycle earlier and no other follows. The request and every later one to its line
+       hang.
+     - critical
+     - T3 checks the fill-slot mask again against the status of its own cycle.
+     - ``test_pm3_replay_when_last_fill_frees``, pipeline model

@@ -600,6 +600,29 @@ The slice reads and writes memory only in whole lines, each as one single-beat t
   has drained, memory holds the latest value written back for each line. Across lines the order of
   reads and writes is free.
 
+Partitions
+----------
+
+Every line is owned by one partition, and each partition has its own way mask, minimum and maximum
+occupancy, MSHR reservation and arbitration weight (see the register map). A requester of partition p
+may allocate way w only if w is set in p's WAY_MASK and w holds no line of another partition q that
+owns MIN_LINES or fewer lines. If p owns MAX_LINES lines or more, only ways holding p's own lines
+qualify, so no allocation takes a partition above its maximum. When no way qualifies the request
+does not allocate (see Outcomes). A change of these registers applies to allocations decided after
+the write, while misses in flight fill the ways they were given.
+
+A partition may take an MSHR while it holds fewer than MSHR_RESERVE, or while the free MSHRs
+outnumber the other partitions' unmet reservations. The MSHR_RESERVE values must add up to less than
+MSHRS. At most 12 MSHRs hold prefetches, and no partition holds more than 12 WBB entries. WEIGHT
+sets the partition's share of issue slots, and a weight of zero counts as one.
+
+A stash write that misses allocates in the partition named by STASH_PART, and that partition owns
+the line. A full-line stash write reads nothing from memory. A stash write that hits updates the
+line in place and leaves its owner unchanged.
+
+The join partition adds its own rules to these, given below with the features not yet implemented.
+
+
 Registers
 ---------
 
@@ -609,20 +632,7 @@ Features not yet implemented
 ----------------------------
 
 The rules below are part of the specification, but this release does not implement them. The
-reference model follows them already, except for the insertion predictor, and tests that cover them
-stand in the known-issues list until they land.
-
-Partitions
-~~~~~~~~~~
-
-Not yet implemented in this release. A requester of partition p may allocate way w only if w is set
-in p's WAY_MASK, w is not a join way (unless the request is a join build), w holds no join line, and
-w holds no line of another partition q that owns MIN_LINES or fewer lines. If p owns MAX_LINES lines
-or more, only ways holding p's own lines qualify, so no allocation takes a partition above its
-maximum. A partition may take an MSHR while it holds fewer than MSHR_RESERVE, or while the free MSHRs
-outnumber the other partitions' unmet reservations. The MSHR_RESERVE values must add up to less than
-MSHRS. At most 12 MSHRs hold prefetches, and no partition holds more than 12 WBB entries. WEIGHT
-sets the partition's share of issue slots, and a weight of zero counts as one.
+reference model follows them already, except for the insertion predictor.
 
 Join partition
 ~~~~~~~~~~~~~~
@@ -634,14 +644,6 @@ allocation uses a join way, and no allocation of any kind evicts a join line, so
 finds the join ways of its set full does not allocate. Software releases join lines with an
 invalidate or flush of the join partition. In a build without the join partition, join_build is
 ignored.
-
-Stash placement
-~~~~~~~~~~~~~~~
-
-Not yet implemented in this release. A stash write that misses allocates in the partition named by
-STASH_PART, and that partition owns the line. A full-line stash write reads nothing from memory.
-When join_build is also set, the join partition takes precedence. In this release a stash write is
-handled as a write of its own partition.
 
 Insertion predictor
 ~~~~~~~~~~~~~~~~~~~

@@ -40,15 +40,17 @@ all on one clock at a target of 425 MHz in ASAP7.
   in flight downstream.
 - Error handling: SLVERR for bursts, error fills with their write bytes sent on to memory, sticky error
   registers with the failing address and an interrupt.
-- APB4 registers: identification, build, per-partition configuration and counters. See
-  `doc/interface.rst` for which configuration fields take effect in this release.
+- Partitions: 16 partition IDs, each with a way mask, minimum and maximum occupancy, an MSHR
+  reservation and an issue weight; stash writes allocate in a chosen partition and update another
+  partition's line in place.
+- APB4 registers: identification, build, per-partition configuration, counters and occupancy, sticky
+  errors.
 - Build parameters: `SETS` and `MSHRS` (2,048 and 48; 256 and 16 for layout), and `PREDICTOR_EN`,
   `JOIN_EN`, `FEEDBACK_EN`. Two builds ship: the default build and the lean build, which clears all
   three options.
 
-Not yet in this release: the insertion predictor, prefetch feedback, the join partition, maintenance
-operations, and the partition features that are not listed in `doc/interface.rst` as working. They are
-listed in `doc/known_issues.rst`.
+Not yet in this release: the insertion predictor, prefetch feedback, the join partition and
+maintenance operations. They are listed in `doc/known_issues.rst` with the other open points.
 
 ## Measured results
 
