@@ -323,4 +323,42 @@ package crl_pkg;
     line_data_t   data;
   } bank_result_t;
 
+  // Insertion predictor: eight 3-bit counters in each word of two 2048-word copies
+  localparam int unsigned PRED_FOLD_W = 10;
+  localparam int unsigned PRED_INDEX_W = PART_W + PRED_FOLD_W;
+  localparam int unsigned PRED_COUNTER_W = 3;
+  localparam int unsigned PRED_PER_WORD = 8;
+  localparam int unsigned PRED_WORDS = (1 << PRED_INDEX_W) / PRED_PER_WORD;
+
+  typedef logic [PRED_INDEX_W-1:0] pred_index_t;
+
+  // The partition sits above the signature fold, so partitions never share a counter
+  function automatic pred_index_t pred_index(input part_t part, input sig_t signature);
+    return {part, signature[PRED_FOLD_W-1:0] ^ PRED_FOLD_W'(signature[SIG_W-1:PRED_FOLD_W])};
+  endfunction
+
+  // Prefetch feedback events, one set per T3 decision
+  typedef struct packed {
+    core_t      core;
+    line_addr_t line;
+    logic       prefetch_alloc;
+    logic       victim_valid;
+    line_addr_t victim_line;
+    logic       demand_miss;
+    logic       used;
+    core_t      used_core;
+    logic       late;
+    core_t      late_core;
+  } feedback_event_t;
+
+  // Prefetch feedback settings from the register file, ratios in percent
+  typedef struct packed {
+    logic [31:0]        interval;
+    logic [6:0]         accuracy_low;
+    logic [6:0]         accuracy_high;
+    logic [6:0]         late_high;
+    logic [6:0]         pollution_high;
+    logic [LEVEL_W-1:0] min_level;
+  } feedback_config_t;
+
 endpackage
