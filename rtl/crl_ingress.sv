@@ -226,7 +226,7 @@ module crl_ingress
     end
   end
 
-  assign may_take   = part_empty | {PARTS{spare_r != '0}};
+  assign may_take = part_empty | {PARTS{spare_r != '0}};
   assign ar_part_ok = i_tracker_part_ok & may_take;
 
   // Acceptance slot
@@ -244,8 +244,8 @@ module crl_ingress
   assign take_aw = aw_want && (!ar_want || !read_first_r);
 
   // Ready follows the partition of the presented request and the other channel's valid, so it
-  // stays combinational from the address channel inputs. The path is a 16:1 mux of registered
-  // flags and the slot choice, nothing more.
+  // stays combinational from the address channel inputs. Only a 16:1 mux of registered flags
+  // and the slot choice lie on that path.
   assign o_s_arready = ar_can && !take_aw;
   assign o_s_awready = aw_can && !take_ar;
 
@@ -398,7 +398,7 @@ module crl_ingress
     end
     issue_op = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      issue_op |= op_r[i] & {$bits(issue_op_t){issue_pick[i]}};
+      issue_op |= op_r[i] & {$bits(issue_op_t) {issue_pick[i]}};
     end
   end
 
@@ -612,10 +612,14 @@ module crl_ingress
 `ifndef SYNTHESIS
   logic [ENTRIES-1:0] dep_ordered;
   logic [ENTRIES-1:0] age_consistent;
+  logic [ENTRIES-1:0] part_consistent;
   int                 part_total;
   int                 spare_expected;
 
   always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      part_consistent[i] = !valid_r[i] || (part_onehot_r[i] == (PARTS'(1) << op_r[i].part));
+    end
     part_total = 0;
     for (int p = 0; p < PARTS; p++) begin
       part_total += int'(part_count_r[p]);
@@ -634,7 +638,7 @@ module crl_ingress
     for (int i = 0; i < ENTRIES; i++) begin
       age_consistent[i] = !valid_r[i];
       if (valid_r[i]) begin
-        age_consistent[i] = part_onehot_r[i] == (PARTS'(1) << op_r[i].part);
+        age_consistent[i] = 1'b1;
         for (int j = 0; j < ENTRIES; j++) begin
           if (valid_r[j] && (older_same_r[i][j] !=
               (older_r[i][j] && (op_r[i].part == op_r[j].part)))) begin
@@ -658,6 +662,8 @@ module crl_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(spare_r) == spare_expected);
   a_single_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(line_match));
+  a_part_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) part_consistent == '1);
   a_age_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) age_consistent == '1);
   a_dep_order :

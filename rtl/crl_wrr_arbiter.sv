@@ -1,7 +1,7 @@
 // Weighted round-robin arbiter with a per-requester run length
 module crl_wrr_arbiter #(
     parameter int unsigned REQUESTERS = 16,
-    parameter int unsigned WEIGHT_W = 4
+    parameter int unsigned WEIGHT_W   = 4
 ) (
     input  logic                                i_clk,
     input  logic                                i_rst_n,

@@ -31,14 +31,18 @@ A request is taken only if it fits:
 * A write needs a request table entry for its partition and room in the write queue (32 writes between AW acceptance and their B).
 * A burst with AxLEN other than zero takes no table entry. A read burst still takes a read tracker entry with the error flag set, and the response unit answers it with AxLEN+1 SLVERR beats. A write burst only needs room in the write queue. All its W beats are absorbed, and it gets one SLVERR B in its place among the writes.
 
-Every accepted read, including an error burst, drives ``o_tracker_alloc_valid`` with its ID, partition, error flag and AxLEN, and the entry keeps ``i_tracker_free_index`` as its tracker. Note that the ready outputs depend on the partition field of the presented request, so ARREADY and AWREADY are combinational from the address channel inputs.
+Every accepted read, including an error burst, drives ``o_tracker_alloc_valid`` with its ID, partition, error flag and AxLEN, and the entry keeps ``i_tracker_free_index`` as its tracker.
+
+Note that ARREADY and AWREADY are combinational from the address channel inputs. They depend on the partition field of the presented request and on the valid of the other channel, and we keep it that way on purpose. A registered ready would have to promise the single acceptance slot to one channel a cycle ahead, before it is known which channel has a request or which partition it names, so it would either lose a cycle whenever the guess is wrong or accept a request that the table can't take. To keep the path short, the per-partition "may take" flags come from registers only, so the inputs pass through a 16:1 mux of flags and the slot choice and nothing else.
 
 Request table
 ~~~~~~~~~~~~~
 
 The table has 32 entries shared by the 16 partitions. A partition may take an entry if it holds none, or if the free entries outnumber the partitions that hold none. For example, with 20 entries free and 16 partitions empty, a partition that already holds an entry can take another, but with 16 free and 16 empty it must wait, because the 16 free entries are kept for the empty partitions. The counts are taken from registered state, so an entry freed in a cycle can be taken from the next cycle on.
 
-Each entry holds the issue fields of its request (``issue_op_t``) and the state bits below. Queues per partition are not stored as lists. Instead an age matrix records, for every pair of entries, which one is older, and the oldest member of any subset of entries is found with one AND-OR per entry. A second matrix holds the same order restricted to pairs of one partition. It gives the oldest eligible entry of every partition at once, in parallel with the arbiter, which keeps the age compare off the issue path. The global matrix serves the capacity wakes, which pick the oldest waiter across partitions.
+We don't count the empty partitions in every cycle. A spare register holds the free entries minus the empty partitions (16 after reset) and moves by at most one per cycle. A new entry takes a spare one unless its partition was empty, and a freed entry becomes spare unless it leaves its partition empty. A partition may take an entry when it is empty or when the spare count is not zero.
+
+Each entry holds the issue fields of its request (``issue_op_t``), a one-hot copy of its partition and the state bits below. Queues per partition are not stored as lists. Instead an age matrix records, for every pair of entries, which one is older, and the oldest member of any subset of entries is found with one AND-OR per entry. A second matrix holds the same order restricted to pairs of one partition. It gives the oldest eligible entry of every partition at once, in parallel with the arbiter, which keeps the age compare off the issue path. The global matrix serves the capacity wakes, which pick the oldest waiter across partitions.
 
 .. list-table::
    :header-rows: 1
@@ -60,6 +64,8 @@ Each entry holds the issue fields of its request (``issue_op_t``) and the state 
      - The event a replayed entry sleeps on (WAIT_NONE when awake)
 
 An entry is eligible when it is valid, has its data, has no dependency, is not in the pipeline and is awake.
+
+Everything that asks which partition an entry belongs to uses the one-hot copy, written when the entry is accepted. The request of partition p to the arbiter is the OR of the eligible entries whose copy has bit p set, and the same AND-OR gives the partition flags that the capacity wakes look at. This keeps the issue path free of any logic that indexes a vector with a field of each entry in turn, which would build a chain through all 32 entries.
 
 Write data and B
 ~~~~~~~~~~~~~~~~
@@ -85,6 +91,8 @@ Issue
 A weighted round-robin arbiter picks one partition among those with an eligible entry, and that partition's oldest eligible entry issues. A partition keeps the grant for as many consecutive issues as its weight (``weight`` in the configuration, where 0 counts as 1), as long as it stays eligible. After that, or as soon as it has nothing eligible, the grant moves to the next eligible partition in index order. With weights 3, 1, 0 and 2 on partitions 0 to 3, all busy, the issue pattern is 0, 0, 0, 1, 2, 3, 3 and then repeats.
 
 An entry is issued only in a cycle where ``i_grant`` is high. The chosen fields go into the issue register, so ``o_issue_valid`` and ``o_issue_op`` are valid for exactly one cycle, the cycle after the grant. The arbiter only advances when an entry is actually issued.
+
+The whole issue decision fits in the grant cycle. From the entry state registers it runs through the eligible bits, the partition requests, the arbiter, the pick (the oldest eligible entry of a partition whose grant bit matches its one-hot copy) and a 32-way AND-OR of the entry fields into the issue register. The arbiter holds its current partition one-hot and finds the next one with a flat priority mask, so it contains no adder or decoder on the request path.
 
 T3 results and replay
 ~~~~~~~~~~~~~~~~~~~~~
@@ -126,7 +134,8 @@ Assertions
 The modules carry concurrent assertions for the invariants that the rest of the slice relies on:
 
 * Only one of AR and AW is taken per cycle, and neither is ready before the init walk finishes.
-* The table count equals the number of valid entries, a new entry never lands on a valid one, and the free entries never fall below the number of empty partitions.
+* The partition counts add up to the number of valid entries, a new entry never lands on a valid one, and the spare count equals the free entries minus the empty partitions (which also means it never goes below zero).
+* The one-hot partition copy of every valid entry matches its partition field.
 * At most one entry of a line has the tail bit, and every dependency names a valid, older entry of the same line.
 * Every T3 result names a valid entry that is in the pipeline, and a done entry has no dependency.
 * The issue register is loaded only after a grant, and a write data read names an issued entry whose data has arrived.
