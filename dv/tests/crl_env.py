@@ -569,13 +569,16 @@ class Env:
 
     async def reset(self, cycles=8, wait_init=True, before_release=None):
         self.reset_signal.value = 0
+        # A beat sampled on the edge that asserted reset still belongs to the old traffic, so the
+        # monitors get one edge to pass it on before the scoreboard is cleared.
+        await ClockCycles(self.clock, 1)
         self.up.clear()
         self.mem.clear()
         self.sb.clear()
         if self.model is not None:
             self.model.reset(memory=dict(self.mem.lines))
         self.init_done_cycle = None
-        await ClockCycles(self.clock, cycles - 1)
+        await ClockCycles(self.clock, cycles - 2)
         if before_release is not None:
             before_release()
         await RisingEdge(self.clock)
@@ -597,7 +600,7 @@ class Env:
             text = str(getattr(self.dut, name).value)
             if text not in ("0", "1"):
                 unknown.append(f"{name}={text}")
-            elif must_be_low and text == "1" and name != "apb_pready":
+            elif must_be_low and text == "1":
                 high.append(name)
         # An output high in reset is recorded without stopping, so the rest of the test still runs.
         if unknown:
