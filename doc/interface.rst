@@ -656,17 +656,106 @@ at RRPV 2 otherwise. A line keeps the signature and partition it was allocated w
 incremented by the line's first demand hit and decremented when the line is evicted by an
 allocation with its reuse bit clear. The build without the predictor always inserts at RRPV 2.
 
+Counters saturate at 0 and 7, and updates are applied in T3 order, so none is lost when ops train one
+counter in consecutive cycles. An op's counter is read when the op is at T0. It reflects every update
+made at T3 at least three cycles earlier and none made later. For example, an op at T0 in cycle 100
+sees the updates from T3 up to cycle 97 but not those of the up to five older ops at T3 in cycles 98
+to 102.
+
 Prefetch feedback
 ~~~~~~~~~~~~~~~~~
 
 Not yet implemented in this release, so the throttle strobe stays low and all levels read 7,
-which is also the behaviour of a build without feedback. Per core and per interval the slice will
-count prefetch fills, used prefetches (the first demand hit on a prefetched line, credited to the
-core that prefetched it), late prefetches (a demand merging into a prefetch MSHR) and pollution
-misses (a demand miss of core c whose line is in core c's 256-bit filter of lines evicted by its
-prefetch fills). At each interval end each level moves by at most one, up when accuracy is high
-and prefetches are late, down when pollution is high, and a core whose accuracy is below the
-threshold drops straight to the minimum level. The levels are then sent with a one-cycle strobe.
+which is also the behaviour of a build without feedback. The slice measures, per core and per
+interval, how useful that core's prefetches are, and at the end of every interval sets the core's
+3-bit prefetch level on the throttle sideband. The cores decide what a level means. Seven is the
+most aggressive level, and every level is 7 after reset.
+
+Four kinds of event are counted, each decided when its request reaches T3 of the tag pipeline.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Count
+     - Event
+     - Credited to
+   * - FB_FILLS
+     - A prefetch allocates an MSHR
+     - The prefetch's core
+   * - FB_USED
+     - The first demand hit on a line that a prefetch allocated
+     - The core of that prefetch
+   * - FB_LATE
+     - A demand request merges into an MSHR that a prefetch allocated
+     - The core of that prefetch
+   * - FB_POLLUTION
+     - A demand miss that allocates a new MSHR, whose line is in the filter of the requesting core
+     - The requesting core
+
+Every core has a 256-bit Bloom filter of the lines that its prefetches pushed out of the cache.
+When a prefetch of core c allocates and evicts a valid line, bits A and B of that line address are
+set in filter c. A demand miss of core c is a pollution miss when both bits of its line are set in
+filter c. The bit positions are two XOR folds of the 42-bit line address (addr[47:6]):
+
+* A is the XOR of the 8-bit fields line[7:0], line[15:8] and so on up to line[41:40].
+* B starts from the XOR of the 9-bit fields line[8:0], line[17:9] and so on up to line[41:36],
+  and its bit 8 is then XORed into bit 0, leaving 8 bits.
+
+For example, line 0x12_3456_789A (address 0x48D_159E_2680) sets bits A = 0x92 and B = 0xF4. The
+filter can report a line that was never evicted when other lines have set both of its bits, and
+such a miss is counted as pollution, so a model must keep the same filter to match the counts.
+
+An interval is FB_INTERVAL cycles long. The first one starts in the cycle after FB_INTERVAL is
+written with a nonzero value, and each further one starts right after the previous one. Events
+are counted in the interval in which the feedback unit receives them, one cycle after their T3
+decision. At the end of every interval the counts are copied to the FB_FILLS, FB_USED, FB_LATE and
+FB_POLLUTION registers, and the working counts and all filters are cleared. Each count stops at
+65,535 rather than wrapping.
+
+The level of every core is then set from the counts just copied, by the first rule that applies,
+where fills, used, late and pollution are that core's counts and the percentages are the register
+values. Ratios are compared by multiplying, so an accuracy of used/fills below 25% is found as
+used x 100 < fills x 25.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Condition
+     - New level
+   * - fills = 0
+     - Unchanged
+   * - used x 100 < fills x FB_ACCURACY_LOW
+     - FB_MIN_LEVEL
+   * - used x 100 >= fills x FB_ACCURACY_HIGH and late x 100 >= used x FB_LATE_HIGH
+     - One higher, at most 7
+   * - pollution x 100 >= fills x FB_POLLUTION_HIGH
+     - One lower, but never below FB_MIN_LEVEL
+   * - Otherwise
+     - Unchanged
+
+A core whose accuracy falls below FB_ACCURACY_LOW therefore reaches FB_MIN_LEVEL at the end of the
+first whole interval after the fall, which is within two intervals. All levels are driven on
+``o_throttle_level`` with ``o_throttle_valid`` high for one cycle, 21 cycles after the last cycle
+of the interval, and FB_LEVEL shows them from the same cycle. The sideband levels do not change
+at any other time. For example, when FB_INTERVAL is written with 10,000 in an access phase in
+cycle w, the first interval covers cycles w+1 to w+10,000, the second starts in cycle w+10,001,
+and the first strobe comes in cycle w+10,021.
+
+The following special cases apply:
+
+* The evaluation takes 20 cycles, and an interval cannot end while one is running, so after the
+  first interval an FB_INTERVAL below 20 behaves as 20.
+* A new nonzero FB_INTERVAL applies to the interval in progress, which ends as soon as it has
+  lasted the new length, or at once if it already has.
+* While FB_INTERVAL is zero, nothing is counted, the filters stay empty and the levels and
+  the copied counts keep their values. A nonzero value written later starts a new first interval.
+* The percentages and FB_MIN_LEVEL are read during the evaluation, so a change within 20 cycles
+  after an interval ends may apply to only some of the cores in that evaluation.
+* FB_MIN_LEVEL may lie above a core's level. A low accuracy then raises the core to it, while a
+  pollution step leaves the level alone.
+* In a build without feedback nothing is counted, the strobe never fires and every level stays 7.
 
 Maintenance operations
 ~~~~~~~~~~~~~~~~~~~~~~

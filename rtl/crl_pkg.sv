@@ -330,14 +330,39 @@ package crl_pkg;
   localparam int unsigned PRED_PER_WORD = 8;
   localparam int unsigned PRED_WORDS = (1 << PRED_INDEX_W) / PRED_PER_WORD;
 
-  typedef logic [PRED_INDEX_W-1:0] pred_index_t;
+  localparam int unsigned PRED_SLOT_W = $clog2(PRED_PER_WORD);
+  localparam int unsigned PRED_ADDR_W = PRED_INDEX_W - PRED_SLOT_W;
+
+  typedef logic [PRED_ADDR_W-1:0] pred_addr_t;
+  typedef logic [PRED_SLOT_W-1:0] pred_slot_t;
+  typedef logic [PRED_COUNTER_W-1:0] pred_counter_t;
+  typedef logic [PRED_PER_WORD-1:0][PRED_COUNTER_W-1:0] pred_word_t;
+
+  // Eight neighbouring counters share a RAM word
+  typedef struct packed {
+    pred_addr_t addr;
+    pred_slot_t slot;
+  } pred_index_t;
 
   // The partition sits above the signature fold, so partitions never share a counter
   function automatic pred_index_t pred_index(input part_t part, input sig_t signature);
     return {part, signature[PRED_FOLD_W-1:0] ^ PRED_FOLD_W'(signature[SIG_W-1:PRED_FOLD_W])};
   endfunction
 
-  // Prefetch feedback events, one set per T3 decision
+  // Prefetch feedback
+  localparam int unsigned FEEDBACK_COUNT_W = 16;
+  localparam int unsigned FEEDBACK_FILTER_BITS = 256;
+  localparam int unsigned FEEDBACK_HASH_W = 8;
+  localparam int unsigned FEEDBACK_PERCENT_W = 7;
+
+  typedef logic [LEVEL_W-1:0] level_t;
+  typedef logic [FEEDBACK_COUNT_W-1:0] feedback_count_t;
+  typedef logic [FEEDBACK_PERCENT_W-1:0] percent_t;
+  typedef logic [FEEDBACK_HASH_W-1:0] filter_index_t;
+
+  localparam level_t LEVEL_MAX = '1;
+
+  // Feedback events, one set per T3 decision
   typedef struct packed {
     core_t      core;
     line_addr_t line;
@@ -351,14 +376,43 @@ package crl_pkg;
     core_t      late_core;
   } feedback_event_t;
 
-  // Prefetch feedback settings from the register file, ratios in percent
+  // Feedback settings from the register file, ratios in percent
   typedef struct packed {
-    logic [31:0]        interval;
-    logic [6:0]         accuracy_low;
-    logic [6:0]         accuracy_high;
-    logic [6:0]         late_high;
-    logic [6:0]         pollution_high;
-    logic [LEVEL_W-1:0] min_level;
+    logic [31:0] interval;
+    percent_t    accuracy_low;
+    percent_t    accuracy_high;
+    percent_t    late_high;
+    percent_t    pollution_high;
+    level_t      min_level;
   } feedback_config_t;
+
+  // Last interval's counts and the level last sent, per core
+  typedef struct packed {
+    feedback_count_t fills;
+    feedback_count_t used;
+    feedback_count_t late;
+    feedback_count_t pollution;
+    level_t          level;
+  } feedback_status_t;
+
+  // Bloom filter hashes, two XOR folds of the line address
+  function automatic filter_index_t filter_hash_a(input line_addr_t line);
+    filter_index_t hash;
+    hash = '0;
+    for (int bit_index = 0; bit_index < LINE_ADDR_W; bit_index++) begin
+      hash[bit_index%FEEDBACK_HASH_W] ^= line[bit_index];
+    end
+    return hash;
+  endfunction
+
+  // Folded into nine bits, then the ninth bit onto bit 0
+  function automatic filter_index_t filter_hash_b(input line_addr_t line);
+    logic [FEEDBACK_HASH_W:0] wide;
+    wide = '0;
+    for (int bit_index = 0; bit_index < LINE_ADDR_W; bit_index++) begin
+      wide[bit_index%(FEEDBACK_HASH_W+1)] ^= line[bit_index];
+    end
+    return wide[FEEDBACK_HASH_W-1:0] ^ FEEDBACK_HASH_W'(wide[FEEDBACK_HASH_W]);
+  endfunction
 
 endpackage
