@@ -33,12 +33,14 @@ Address map
      - Partition configuration, 0x20 bytes per partition
    * - 0x400 to 0x5FF
      - Partition counters, 0x20 bytes per partition
-   * - 0x600 to 0x7FF
-     - Reserved for the per-core prefetch feedback registers, 0x20 bytes per core
+   * - 0x600 to 0x6FF
+     - Prefetch feedback settings and per-core levels
+   * - 0x700 to 0x7FF
+     - Prefetch feedback counts, 0x10 bytes per core
    * - 0x800 to 0xFFF
      - Unmapped
 
-Every reserved offset answers with PSLVERR. The maintenance and feedback blocks will be filled in later without moving anything else.
+Every reserved offset answers with PSLVERR. The maintenance block will be filled in later without moving anything else.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -243,3 +245,87 @@ Partition p has its counters at 0x400 + 0x20 * p. They are read only, and offset
 Each counter is 32 bits wide and wraps. Prefetches count in neither HITS nor MISSES, and a request is counted once, when its outcome is final. OCCUPANCY is not a counter of this block. It follows the tag pipeline's line count and is not affected by COUNTER_CLEAR.
 
 Events pass through one register stage on their way to the counters, so a counter read includes the events decided at T3 at least two cycles before the setup phase of the read. A write to COUNTER_CLEAR clears every counter at the end of its access phase and discards the events decided before that cycle. Events decided in the access phase cycle and later are counted after the clear.
+
+Prefetch feedback
+~~~~~~~~~~~~~~~~~
+
+The settings sit at 0x600 and the levels at 0x640 + 4 * c for core c. Offsets 0x618 to 0x63F and 0x680 to 0x6FF are reserved. The rules that use these registers are given under Prefetch feedback in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 10 15 45
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x600
+     - FB_INTERVAL
+     - RW
+     - 0x0
+     - Bits 31:0. Interval length in cycles. Zero stops the evaluation and keeps the levels.
+   * - 0x604
+     - FB_ACCURACY_LOW
+     - RW
+     - 25
+     - Bits 6:0. Accuracy in percent below which a core drops to FB_MIN_LEVEL.
+   * - 0x608
+     - FB_ACCURACY_HIGH
+     - RW
+     - 75
+     - Bits 6:0. Accuracy in percent at or above which a core may step up.
+   * - 0x60C
+     - FB_LATE_HIGH
+     - RW
+     - 10
+     - Bits 6:0. Share of used prefetches in percent that must be late for a core to step up.
+   * - 0x610
+     - FB_POLLUTION_HIGH
+     - RW
+     - 10
+     - Bits 6:0. Pollution misses per prefetch fill in percent at or above which a core steps down.
+   * - 0x614
+     - FB_MIN_LEVEL
+     - RW
+     - 0x0
+     - Bits 2:0. Lowest level that the evaluation gives a core.
+   * - 0x640 + 4 * c
+     - FB_LEVEL
+     - RO
+     - 0x7
+     - Bits 2:0. Level last sent to core c on the throttle sideband.
+
+Core c has its counts at 0x700 + 0x10 * c. They hold the counts of the last complete interval, bits 15:0, and stop at 65,535 rather than wrap. COUNTER_CLEAR does not affect them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 10 10 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Counts
+   * - 0x00
+     - FB_FILLS
+     - RO
+     - 0x0
+     - Prefetches of the core that allocated an MSHR
+   * - 0x04
+     - FB_USED
+     - RO
+     - 0x0
+     - First demand hits on lines that the core prefetched
+   * - 0x08
+     - FB_LATE
+     - RO
+     - 0x0
+     - Demand requests that merged into an MSHR allocated by a prefetch of the core
+   * - 0x0C
+     - FB_POLLUTION
+     - RO
+     - 0x0
+     - Demand misses of the core whose line was found in its filter
+
+In a build without feedback the settings are stored as usual, the counts read zero and every FB_LEVEL reads 7.

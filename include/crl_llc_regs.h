@@ -55,11 +55,9 @@
 #define CRL_ERROR_ADDR_HI 0x028u
 #define CRL_ERROR_ADDR_HI_MASK 0x0000FFFFu
 
-/* Reserved blocks, PSLVERR until populated */
+/* Reserved block, PSLVERR until populated */
 #define CRL_MAINT_BASE 0x100u
 #define CRL_MAINT_SIZE 0x100u
-#define CRL_FEEDBACK_BASE 0x600u
-#define CRL_FEEDBACK_SIZE 0x200u
 
 /* Partition configuration */
 #define CRL_PART_BASE 0x200u
@@ -94,5 +92,41 @@
 #define CRL_PART_WRITEBACKS(p) CRL_PART_STAT_REG((p), 0x0Cu)
 #define CRL_PART_OCCUPANCY(p) CRL_PART_STAT_REG((p), 0x10u)
 #define CRL_PART_OCCUPANCY_LINES_MASK 0x0000FFFFu
+
+/* Prefetch feedback settings */
+#define CRL_FB_INTERVAL 0x600u
+#define CRL_FB_INTERVAL_RESET 0x00000000u
+
+#define CRL_FB_ACCURACY_LOW 0x604u
+#define CRL_FB_ACCURACY_LOW_RESET 25u
+
+#define CRL_FB_ACCURACY_HIGH 0x608u
+#define CRL_FB_ACCURACY_HIGH_RESET 75u
+
+#define CRL_FB_LATE_HIGH 0x60Cu
+#define CRL_FB_LATE_HIGH_RESET 10u
+
+#define CRL_FB_POLLUTION_HIGH 0x610u
+#define CRL_FB_POLLUTION_HIGH_RESET 10u
+
+#define CRL_FB_PERCENT_MASK 0x0000007Fu
+
+#define CRL_FB_MIN_LEVEL 0x614u
+#define CRL_FB_LEVEL_MASK 0x00000007u
+#define CRL_FB_LEVEL_MAX 7u
+
+/* Prefetch feedback levels and counts, read only */
+#define CRL_FB_LEVEL_BASE 0x640u
+#define CRL_FB_LEVEL(c) (CRL_FB_LEVEL_BASE + (c) * 4u)
+
+#define CRL_FB_COUNT_BASE 0x700u
+#define CRL_FB_COUNT_STRIDE 0x10u
+#define CRL_FB_COUNT_REG(c, offset) (CRL_FB_COUNT_BASE + (c) * CRL_FB_COUNT_STRIDE + (offset))
+
+#define CRL_FB_FILLS(c) CRL_FB_COUNT_REG((c), 0x00u)
+#define CRL_FB_USED(c) CRL_FB_COUNT_REG((c), 0x04u)
+#define CRL_FB_LATE(c) CRL_FB_COUNT_REG((c), 0x08u)
+#define CRL_FB_POLLUTION(c) CRL_FB_COUNT_REG((c), 0x0Cu)
+#define CRL_FB_COUNT_MASK 0x0000FFFFu
 
 #endif

@@ -127,89 +127,93 @@ module crl_llc_slice
 );
 
   // Configuration and init walk
-  config_t                           config_q;
-  logic                              init_done;
+  config_t                            config_q;
+  logic                               init_done;
 
   // Ingress and tag pipeline
-  logic                              grant;
-  logic                              issue_valid;
-  issue_op_t                         issue_op;
-  logic                              wdata_rd_en;
-  table_idx_t                        wdata_rd_entry;
-  write_line_t                       wdata;
-  logic                              result_valid;
-  t3_result_t                        result;
+  logic                               grant;
+  logic                               issue_valid;
+  issue_op_t                          issue_op;
+  logic                               wdata_rd_en;
+  table_idx_t                         wdata_rd_entry;
+  write_line_t                        wdata;
+  logic                               result_valid;
+  t3_result_t                         result;
 
   // Read tracker
-  logic                              tracker_alloc_valid;
-  tracker_alloc_t                    tracker_alloc;
-  tracker_idx_t                      tracker_free_index;
-  logic            [      PARTS-1:0] tracker_part_ok;
-  logic                              prefetch_ack_valid;
-  tracker_idx_t                      prefetch_ack_tracker;
+  logic                               tracker_alloc_valid;
+  tracker_alloc_t                     tracker_alloc;
+  tracker_idx_t                       tracker_free_index;
+  logic             [      PARTS-1:0] tracker_part_ok;
+  logic                               prefetch_ack_valid;
+  tracker_idx_t                       prefetch_ack_tracker;
 
   // MSHR file
-  logic                              mshr_cmd_valid;
-  mshr_cmd_t                         mshr_cmd;
-  mshr_status_t                      mshr_status          [      MSHRS];
-  logic                              mshr_free_any;
-  mshr_idx_t                         mshr_free_index;
-  logic            [      PARTS-1:0] mshr_demand_ok;
-  logic            [      PARTS-1:0] mshr_prefetch_ok;
-  logic            [      MSHRS-1:0] mshr_freed;
-  fill_status_t                      fill_status          [ FILL_SLOTS];
-  logic            [ FILL_SLOTS-1:0] fill_freed;
-  logic                              inval_valid;
-  invalidate_req_t                   inval;
-  logic                              inval_ready;
-  logic                              inval_done_valid;
-  fill_idx_t                         inval_done_slot;
-  logic                              fill_error_valid;
-  line_addr_t                        fill_error_line;
+  logic                               mshr_cmd_valid;
+  mshr_cmd_t                          mshr_cmd;
+  mshr_status_t                       mshr_status          [      MSHRS];
+  logic                               mshr_free_any;
+  mshr_idx_t                          mshr_free_index;
+  logic             [      PARTS-1:0] mshr_demand_ok;
+  logic             [      PARTS-1:0] mshr_prefetch_ok;
+  logic             [      MSHRS-1:0] mshr_freed;
+  fill_status_t                       fill_status          [ FILL_SLOTS];
+  logic             [ FILL_SLOTS-1:0] fill_freed;
+  logic                               inval_valid;
+  invalidate_req_t                    inval;
+  logic                               inval_ready;
+  logic                               inval_done_valid;
+  fill_idx_t                          inval_done_slot;
+  logic                               fill_error_valid;
+  line_addr_t                         fill_error_line;
 
   // Data banks
-  logic                              bank_req_valid;
-  bank_req_t                         bank_req;
-  logic            [      BANKS-1:0] bank_space;
-  logic            [      BANKS-1:0] bank_freed;
-  logic            [      BANKS-1:0] marker_valid;
-  mshr_idx_t                         marker_mshr          [      BANKS];
-  logic            [ FILL_SLOTS-1:0] fill_wr_valid;
-  fill_write_t                       fill_wr              [ FILL_SLOTS];
-  logic            [ FILL_SLOTS-1:0] fill_wr_ready;
-  logic                              victim_valid;
-  victim_data_t                      victim;
-  logic                              victim_ready;
+  logic                               bank_req_valid;
+  bank_req_t                          bank_req;
+  logic             [      BANKS-1:0] bank_space;
+  logic             [      BANKS-1:0] bank_freed;
+  logic             [      BANKS-1:0] marker_valid;
+  mshr_idx_t                          marker_mshr          [      BANKS];
+  logic             [ FILL_SLOTS-1:0] fill_wr_valid;
+  fill_write_t                        fill_wr              [ FILL_SLOTS];
+  logic             [ FILL_SLOTS-1:0] fill_wr_ready;
+  logic                               victim_valid;
+  victim_data_t                       victim;
+  logic                               victim_ready;
 
   // WBB
-  logic                              wbb_cmd_valid;
-  wbb_cmd_t                          wbb_cmd;
-  wbb_status_t                       wbb_status           [WBB_ENTRIES];
-  logic                              wbb_free_any;
-  wbb_idx_t                          wbb_free_index;
-  logic            [      PARTS-1:0] wbb_part_ok;
-  logic            [WBB_ENTRIES-1:0] wbb_wake;
-  logic            [WBB_ENTRIES-1:0] wbb_freed;
-  logic                              write_through_valid;
-  write_through_t                    write_through;
-  logic                              write_through_ready;
-  logic                              write_error_valid;
-  line_addr_t                        write_error_line;
+  logic                               wbb_cmd_valid;
+  wbb_cmd_t                           wbb_cmd;
+  wbb_status_t                        wbb_status           [WBB_ENTRIES];
+  logic                               wbb_free_any;
+  wbb_idx_t                           wbb_free_index;
+  logic             [      PARTS-1:0] wbb_part_ok;
+  logic             [WBB_ENTRIES-1:0] wbb_wake;
+  logic             [WBB_ENTRIES-1:0] wbb_freed;
+  logic                               write_through_valid;
+  write_through_t                     write_through;
+  logic                               write_through_ready;
+  logic                               write_error_valid;
+  line_addr_t                         write_error_line;
 
   // Read data into the responses
-  logic                              bank_rdata_valid;
-  read_data_t                        bank_rdata;
-  logic                              bank_rdata_ready;
-  logic                              fill_rdata_valid;
-  read_data_t                        fill_rdata;
-  logic                              fill_rdata_ready;
-  logic                              wbb_rdata_valid;
-  read_data_t                        wbb_rdata;
-  logic                              wbb_rdata_ready;
+  logic                               bank_rdata_valid;
+  read_data_t                         bank_rdata;
+  logic                               bank_rdata_ready;
+  logic                               fill_rdata_valid;
+  read_data_t                         fill_rdata;
+  logic                               fill_rdata_ready;
+  logic                               wbb_rdata_valid;
+  read_data_t                         wbb_rdata;
+  logic                               wbb_rdata_ready;
 
   // Statistics
-  stat_event_t                       stat;
-  occupancy_t                        occupancy            [      PARTS];
+  stat_event_t                        stat;
+  occupancy_t                         occupancy            [      PARTS];
+
+  // Prefetch feedback
+  feedback_config_t                   feedback_config;
+  feedback_status_t                   feedback_status      [      CORES];
 
   crl_ingress #(
       .MSHRS(MSHRS)
@@ -466,28 +470,40 @@ module crl_llc_slice
       .i_write_error_line(write_error_line),
       .i_fill_error      (fill_error_valid),
       .i_fill_error_line (fill_error_line),
+      .o_feedback_config (feedback_config),
+      .i_feedback_status (feedback_status),
       .o_irq             (o_irq)
   );
 
-  // Fixed downstream attributes: single-beat, full-line, normal non-cacheable bufferable
-  assign o_m_awlen = '0;
-  assign o_m_awsize = 3'd6;
-  assign o_m_awburst = 2'b01;
-  assign o_m_awlock = 1'b0;
-  assign o_m_awcache = 4'b0011;
-  assign o_m_awprot = 3'b000;
-  assign o_m_awqos = 4'd0;
-  assign o_m_wlast = 1'b1;
-  assign o_m_arlen = '0;
-  assign o_m_arsize = 3'd6;
-  assign o_m_arburst = 2'b01;
-  assign o_m_arlock = 1'b0;
-  assign o_m_arcache = 4'b0011;
-  assign o_m_arprot = 3'b000;
-  assign o_m_arqos = 4'd0;
+  // Feedback events are not produced by the tag pipeline yet
+  crl_feedback #(
+      .FEEDBACK_EN(FEEDBACK_EN)
+  ) u_feedback (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_config        (feedback_config),
+      .i_event_valid   (1'b0),
+      .i_event         ('0),
+      .o_throttle_valid(o_throttle_valid),
+      .o_throttle_level(o_throttle_level),
+      .o_status        (feedback_status)
+  );
 
-  // The throttle levels rest at the maximum until prefetch feedback drives them
-  assign o_throttle_valid = 1'b0;
-  assign o_throttle_level = '1;
+  // Fixed downstream attributes: single-beat, full-line, normal non-cacheable bufferable
+  assign o_m_awlen   = '0;
+  assign o_m_awsize  = 3'd6;
+  assign o_m_awburst = 2'b01;
+  assign o_m_awlock  = 1'b0;
+  assign o_m_awcache = 4'b0011;
+  assign o_m_awprot  = 3'b000;
+  assign o_m_awqos   = 4'd0;
+  assign o_m_wlast   = 1'b1;
+  assign o_m_arlen   = '0;
+  assign o_m_arsize  = 3'd6;
+  assign o_m_arburst = 2'b01;
+  assign o_m_arlock  = 1'b0;
+  assign o_m_arcache = 4'b0011;
+  assign o_m_arprot  = 3'b000;
+  assign o_m_arqos   = 4'd0;
 
 endmodule

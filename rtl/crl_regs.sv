@@ -27,31 +27,33 @@ module crl_regs
     output logic [APB_DATA_W-1:0] o_apb_prdata,
     output logic                  o_apb_pslverr,
 
-    output config_t o_config,
+    output config_t          o_config,
+    output feedback_config_t o_feedback_config,
 
     // Status from the units
-    input logic        i_init_done,
-    input stat_event_t i_stat,
-    input occupancy_t  i_occupancy       [PARTS],
-    input logic        i_write_error,
-    input line_addr_t  i_write_error_line,
-    input logic        i_fill_error,
-    input line_addr_t  i_fill_error_line,
+    input logic             i_init_done,
+    input stat_event_t      i_stat,
+    input occupancy_t       i_occupancy       [PARTS],
+    input logic             i_write_error,
+    input line_addr_t       i_write_error_line,
+    input logic             i_fill_error,
+    input line_addr_t       i_fill_error_line,
+    input feedback_status_t i_feedback_status [CORES],
 
     output logic o_irq
 );
 
   localparam int unsigned WORD_W = APB_DATA_W;
-  localparam int unsigned FIELD_W = 16;
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned WEIGHT_W = 4;
   localparam int unsigned ERROR_W = 2;
 
-  // Address map. Offsets 0x100 to 0x1ff are kept for maintenance and 0x600 to 0x7ff for
-  // per-core prefetch feedback, and answer PSLVERR until those registers exist.
+  // Address map. Offsets 0x100 to 0x1ff are kept for maintenance and answer PSLVERR until
+  // those registers exist.
   localparam logic [2:0] REGION_GLOBAL = 3'd0;
   localparam logic [2:0] REGION_PART_CONFIG = 3'd1;
   localparam logic [2:0] REGION_PART_STAT = 3'd2;
+  localparam logic [2:0] REGION_FEEDBACK = 3'd3;
 
   localparam logic [5:0] GLOBAL_ID = 6'h00;
   localparam logic [5:0] GLOBAL_VERSION = 6'h01;
@@ -77,6 +79,28 @@ module crl_regs
   localparam logic [2:0] STAT_WRITEBACKS = 3'd3;
   localparam logic [2:0] STAT_OCCUPANCY = 3'd4;
 
+  // Feedback block: settings and levels below 0x700, counts above
+  localparam logic [1:0] FEEDBACK_SETTINGS = 2'd0;
+  localparam logic [1:0] FEEDBACK_LEVELS = 2'd1;
+
+  localparam logic [3:0] FB_INTERVAL = 4'd0;
+  localparam logic [3:0] FB_ACCURACY_LOW = 4'd1;
+  localparam logic [3:0] FB_ACCURACY_HIGH = 4'd2;
+  localparam logic [3:0] FB_LATE_HIGH = 4'd3;
+  localparam logic [3:0] FB_POLLUTION_HIGH = 4'd4;
+  localparam logic [3:0] FB_MIN_LEVEL = 4'd5;
+
+  localparam logic [1:0] FB_FILLS = 2'd0;
+  localparam logic [1:0] FB_USED = 2'd1;
+  localparam logic [1:0] FB_LATE = 2'd2;
+  localparam logic [1:0] FB_POLLUTION = 2'd3;
+
+  // Feedback settings out of reset. The zero interval leaves every level at the maximum.
+  localparam percent_t ACCURACY_LOW_RESET = FEEDBACK_PERCENT_W'(25);
+  localparam percent_t ACCURACY_HIGH_RESET = FEEDBACK_PERCENT_W'(75);
+  localparam percent_t LATE_HIGH_RESET = FEEDBACK_PERCENT_W'(10);
+  localparam percent_t POLLUTION_HIGH_RESET = FEEDBACK_PERCENT_W'(10);
+
   // Constant registers
   localparam logic [WORD_W-1:0] ID_VALUE = 32'h4352_4c4c;
   localparam logic [WORD_W-1:0] VERSION_VALUE = 32'h0001_0000;
@@ -98,55 +122,67 @@ module crl_regs
   localparam int unsigned COUNT_KINDS = 4;
 
   // Decoded address
-  logic        [            2:0] region;
-  logic        [            5:0] global_word;
-  part_t                         part_sel;
-  logic        [            2:0] part_word;
-  logic                          addr_valid;
-  logic                          addr_writable;
-  logic        [     WORD_W-1:0] read_value;
-  logic        [    FIELD_W-1:0] write_mask;
-  logic        [    FIELD_W-1:0] write_word;
-  logic                          global_write;
-  logic                          part_write;
+  logic             [            2:0] region;
+  logic             [            5:0] global_word;
+  part_t                              part_sel;
+  logic             [            2:0] part_word;
+  logic                               addr_valid;
+  logic                               addr_writable;
+  logic             [     WORD_W-1:0] read_value;
+  logic             [     WORD_W-1:0] write_mask;
+  logic             [     WORD_W-1:0] write_word;
+  logic                               global_write;
+  logic                               part_write;
+  logic             [            1:0] feedback_block;
+  logic             [            3:0] feedback_word;
+  core_t                              feedback_core;
+  core_t                              count_core;
+  logic             [            1:0] count_word;
+  logic                               feedback_write;
 
   // APB response
-  logic                          setup;
-  logic                          write_access;
-  logic        [     WORD_W-1:0] prdata_r;
-  logic                          pslverr_r;
+  logic                               setup;
+  logic                               write_access;
+  logic             [     WORD_W-1:0] prdata_r;
+  logic                               pslverr_r;
 
   // Configuration registers
-  way_mask_t                     way_mask_r    [      PARTS];
-  occupancy_t                    min_lines_r   [      PARTS];
-  occupancy_t                    max_lines_r   [      PARTS];
-  mshr_idx_t                     mshr_reserve_r[      PARTS];
-  logic        [   WEIGHT_W-1:0] weight_r      [      PARTS];
-  part_t                         stash_part_r;
-  logic                          join_enable_r;
-  part_t                         join_part_r;
-  logic        [    ERROR_W-1:0] irq_enable_r;
+  way_mask_t                          way_mask_r     [      PARTS];
+  occupancy_t                         min_lines_r    [      PARTS];
+  occupancy_t                         max_lines_r    [      PARTS];
+  mshr_idx_t                          mshr_reserve_r [      PARTS];
+  logic             [   WEIGHT_W-1:0] weight_r       [      PARTS];
+  part_t                              stash_part_r;
+  logic                               join_enable_r;
+  part_t                              join_part_r;
+  logic             [    ERROR_W-1:0] irq_enable_r;
+  feedback_config_t                   feedback_r;
 
   // Error capture
-  logic        [    ERROR_W-1:0] error_r;
-  logic        [    ERROR_W-1:0] error_kept;
-  logic        [    ERROR_W-1:0] error_clear;
-  logic        [    ERROR_W-1:0] error_set;
-  line_addr_t                    error_line_r;
-  logic        [     ADDR_W-1:0] error_addr;
+  logic             [    ERROR_W-1:0] error_r;
+  logic             [    ERROR_W-1:0] error_kept;
+  logic             [    ERROR_W-1:0] error_clear;
+  logic             [    ERROR_W-1:0] error_set;
+  line_addr_t                         error_line_r;
+  logic             [     ADDR_W-1:0] error_addr;
 
   // Counters
-  stat_event_t                   stat_r;
-  logic        [COUNT_KINDS-1:0] stat_kinds;
-  logic                          counter_clear;
-  logic        [    COUNT_W-1:0] count_r       [COUNT_KINDS] [PARTS];
-  logic        [    COUNT_W-1:0] count_next    [COUNT_KINDS];
+  stat_event_t                        stat_r;
+  logic             [COUNT_KINDS-1:0] stat_kinds;
+  logic                               counter_clear;
+  logic             [    COUNT_W-1:0] count_r        [COUNT_KINDS] [PARTS];
+  logic             [    COUNT_W-1:0] count_next     [COUNT_KINDS];
 
   // Address decode
   assign region = i_apb_paddr[11:9];
   assign global_word = i_apb_paddr[7:2];
   assign part_sel = i_apb_paddr[8:5];
   assign part_word = i_apb_paddr[4:2];
+  assign feedback_block = i_apb_paddr[7:6];
+  assign feedback_word = i_apb_paddr[5:2];
+  assign feedback_core = i_apb_paddr[5:2];
+  assign count_core = i_apb_paddr[7:4];
+  assign count_word = i_apb_paddr[3:2];
 
   always_comb begin
     addr_valid = 1'b0;
@@ -165,6 +201,16 @@ module crl_regs
       end
       REGION_PART_STAT: begin
         addr_valid = part_word <= STAT_OCCUPANCY;
+      end
+      REGION_FEEDBACK: begin
+        if (i_apb_paddr[8] == 1'b1) begin
+          addr_valid = 1'b1;
+        end else if (feedback_block == FEEDBACK_SETTINGS) begin
+          addr_valid = feedback_word <= FB_MIN_LEVEL;
+          addr_writable = addr_valid;
+        end else begin
+          addr_valid = feedback_block == FEEDBACK_LEVELS;
+        end
       end
       default: begin
       end
@@ -218,6 +264,33 @@ module crl_regs
           end
         endcase
       end
+      REGION_FEEDBACK: begin
+        if (i_apb_paddr[8] == 1'b1) begin
+          unique case (count_word)
+            FB_FILLS: read_value[FEEDBACK_COUNT_W-1:0] = i_feedback_status[count_core].fills;
+            FB_USED:  read_value[FEEDBACK_COUNT_W-1:0] = i_feedback_status[count_core].used;
+            FB_LATE:  read_value[FEEDBACK_COUNT_W-1:0] = i_feedback_status[count_core].late;
+            FB_POLLUTION: begin
+              read_value[FEEDBACK_COUNT_W-1:0] = i_feedback_status[count_core].pollution;
+            end
+            default: begin
+            end
+          endcase
+        end else if (feedback_block == FEEDBACK_LEVELS) begin
+          read_value[LEVEL_W-1:0] = i_feedback_status[feedback_core].level;
+        end else begin
+          unique case (feedback_word)
+            FB_INTERVAL: read_value = feedback_r.interval;
+            FB_ACCURACY_LOW: read_value[FEEDBACK_PERCENT_W-1:0] = feedback_r.accuracy_low;
+            FB_ACCURACY_HIGH: read_value[FEEDBACK_PERCENT_W-1:0] = feedback_r.accuracy_high;
+            FB_LATE_HIGH: read_value[FEEDBACK_PERCENT_W-1:0] = feedback_r.late_high;
+            FB_POLLUTION_HIGH: read_value[FEEDBACK_PERCENT_W-1:0] = feedback_r.pollution_high;
+            FB_MIN_LEVEL: read_value[LEVEL_W-1:0] = feedback_r.min_level;
+            default: begin
+            end
+          endcase
+        end
+      end
       default: begin
       end
     endcase
@@ -245,10 +318,11 @@ module crl_regs
   assign o_apb_prdata = prdata_r;
   assign o_apb_pslverr = pslverr_r;
 
-  // Write data merged under the byte strobes. No writable field reaches past bit 15.
-  assign write_mask = {{8{i_apb_pstrb[1]}}, {8{i_apb_pstrb[0]}}};
-  assign write_word = (read_value[FIELD_W-1:0] & ~write_mask)
-      | (i_apb_pwdata[FIELD_W-1:0] & write_mask);
+  // Write data merged under the byte strobes
+  assign write_mask = {
+    {8{i_apb_pstrb[3]}}, {8{i_apb_pstrb[2]}}, {8{i_apb_pstrb[1]}}, {8{i_apb_pstrb[0]}}
+  };
+  assign write_word = (read_value & ~write_mask) | (i_apb_pwdata & write_mask);
 
   // Global registers
   assign global_write = write_access && region == REGION_GLOBAL;
@@ -298,6 +372,34 @@ module crl_regs
       endcase
     end
   end
+
+  // Feedback settings
+  assign feedback_write = write_access && region == REGION_FEEDBACK && !i_apb_paddr[8]
+      && feedback_block == FEEDBACK_SETTINGS;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      feedback_r.interval <= '0;
+      feedback_r.accuracy_low <= ACCURACY_LOW_RESET;
+      feedback_r.accuracy_high <= ACCURACY_HIGH_RESET;
+      feedback_r.late_high <= LATE_HIGH_RESET;
+      feedback_r.pollution_high <= POLLUTION_HIGH_RESET;
+      feedback_r.min_level <= '0;
+    end else if (feedback_write) begin
+      unique case (feedback_word)
+        FB_INTERVAL: feedback_r.interval <= write_word;
+        FB_ACCURACY_LOW: feedback_r.accuracy_low <= write_word[FEEDBACK_PERCENT_W-1:0];
+        FB_ACCURACY_HIGH: feedback_r.accuracy_high <= write_word[FEEDBACK_PERCENT_W-1:0];
+        FB_LATE_HIGH: feedback_r.late_high <= write_word[FEEDBACK_PERCENT_W-1:0];
+        FB_POLLUTION_HIGH: feedback_r.pollution_high <= write_word[FEEDBACK_PERCENT_W-1:0];
+        FB_MIN_LEVEL: feedback_r.min_level <= write_word[LEVEL_W-1:0];
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign o_feedback_config = feedback_r;
 
   // Configuration out
   always_comb begin
