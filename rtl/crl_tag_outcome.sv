@@ -213,8 +213,15 @@ module crl_tag_outcome
         wait_kind  = WAIT_WBB_IDX;
         wait_index = WAIT_INDEX_W'(i_wbb_index);
       end else if (is_read) begin
-        finish     = 1'b1;
-        wbb_action = WBB_READ;
+        // A partial entry can't serve a read, which waits for it to reach memory
+        if (i_wbb.full) begin
+          finish     = 1'b1;
+          wbb_action = WBB_READ;
+        end else begin
+          replay     = 1'b1;
+          wait_kind  = WAIT_WBB_IDX;
+          wait_index = WAIT_INDEX_W'(i_wbb_index);
+        end
       end else if (!i_op.full_line) begin
         if (wbb_sent) begin
           replay     = 1'b1;
@@ -317,7 +324,8 @@ module crl_tag_outcome
     if (merge_mshr || (allocate && need_mshr) || (no_allocate && is_read)) begin
       o_mshr_cmd_valid = 1'b1;
       o_mshr_cmd.cmd = merge_mshr ? MSHR_MERGE : MSHR_ALLOC;
-      o_mshr_cmd.index = merge_mshr ? i_mshr_index : i_mshr_free_index;
+      // An op that matched an MSHR never allocates one, so the early match flag picks the index
+      o_mshr_cmd.index = i_mshr_match ? i_mshr_index : i_mshr_free_index;
       o_mshr_cmd.line = i_op.line;
       o_mshr_cmd.set = i_set;
       o_mshr_cmd.way = allocate ? i_victim_way : '0;
