@@ -73,7 +73,12 @@ A read enables only the row of macros that holds the word. The row number is reg
 read, and the output mux behind the macros uses the registered row, so the read data still comes
 one cycle after the read, as in the flop model. The mux of the deepest stack (32 rows of the data
 bank) sits after the macros' 218 ps clock-to-output and is not registered, because the bank reads
-are not on the failing paths below. Unused pad bits of the last column are never written, because
+are not on the failing paths below.
+
+Synthesis leaves the nets to the macro pins unbuffered, so a one-port tile can take its inputs in
+several copies, each driving only the rows of its own part of the address range. The data banks
+drive their RAM from registers in four copies, so at full size each address register of a bank
+drives 16 macros and each data register eight, instead of 64 and 32. Unused pad bits of the last column are never written, because
 their mask bits are zero. The one-port macros give no data after a write, and the 1R1W macros give
 unknown data when a word is read and written in the same cycle, which matches the wrappers.
 
@@ -130,9 +135,9 @@ is timed once it has a buffer tree.
 Results
 -------
 
-The RTL of several units is still being completed, so these figures will move. Slacks are from
-the synthesis timer (ideal clock, wires estimated by fan-out) and the layout estimate from the
-synthesis tool's model of placement and clock tree. Negative numbers are misses.
+Slacks are from the synthesis timer (ideal clock, wires estimated by fan-out) and the layout
+estimate from the synthesis tool's model of placement and clock tree. Negative numbers are misses.
+The figures are from the RTL with the insertion predictor and the prefetch feedback unit in.
 
 .. list-table::
    :header-rows: 1
@@ -141,11 +146,11 @@ synthesis tool's model of placement and clock tree. Negative numbers are misses.
      - Full size (``make synth``)
      - Layout size (``make synth-small``)
    * - Cells
-     - 294,348
-     - 220,969
+     - 331,442
+     - 280,144
    * - Flops
-     - 49,464
-     - 44,196
+     - 65,069
+     - 59,671
    * - Latches
      - 0
      - 0
@@ -153,14 +158,14 @@ synthesis tool's model of placement and clock tree. Negative numbers are misses.
      - 345
      - 111
    * - Area (um2)
-     - 861,599
-     - 135,375
+     - 868,834
+     - 143,961
    * - Worst slack (ps)
-     - -5,534
-     - -6,854
+     - -423
+     - -366
    * - Layout estimate (ps)
-     - -4,340
-     - -5,587
+     - -72
+     - 5
 
 Worst slack of each unit, measured by ``make synth`` at full size. A path belongs to the unit of
 its endpoint.
@@ -173,43 +178,57 @@ its endpoint.
      - Worst slack (ps)
      - Failing endpoints
    * - u_ingress
-     - 7,644
-     - -5,534
-     - 2,799
+     - 8,168
+     - -138
+     - 75
    * - u_tag_pipe
-     - 6,084
-     - -4,145
-     - 398
+     - 6,259
+     - -361
+     - 157
    * - u_mshr_file
-     - 13,855
-     - -4,292
-     - 8,969
+     - 14,054
+     - -347
+     - 1,585
    * - u_data_banks
-     - 82,338
-     - -3,726
-     - 79,791
+     - 95,442
+     - -304
+     - 9,867
    * - u_wbb
-     - 6,023
-     - -4,444
-     - 3,213
+     - 7,363
+     - -423
+     - 1,680
    * - u_responses
-     - 7,399
-     - -4,194
-     - 6,672
+     - 7,550
+     - -334
+     - 1,660
    * - u_regs
-     - 3,073
-     - -3,403
-     - 32
+     - 3,136
+     - -100
+     - 23
+   * - rest of the top level
+     - 49
+     - 833
+     - 0
    * - output ports
      - 1,362
-     - 108
+     - 43
      - 0
 
-Two causes account for nearly every miss. The worst ingress path stays inside the ingress, from
-the partition field of a request table entry through the issue arbitration to the issue register.
-The worst paths that end in the tag pipeline, MSHR file, data banks, WBB and registers all start
-at the WBB's entry owners, whose per-partition count feeds the tag pipeline's T3 decision in the
-same cycle. The read tracker's issue pick in the responses is the third. Note also that when one
-path misses the clock by far, the synthesis tool stops working on the clock and other paths are
-left slower than they need to be, so most misses outside the ingress will shrink once these are
-fixed.
+Nearly every remaining miss starts in the T3 decision of the tag pipeline, which takes most of
+the 2.35 ns cycle before its commands leave the pipeline. The worst paths end in the
+state that a command changes in the same cycle: the WBB entry age and free state, the tag
+pipeline's own T4 state word, the MSHR file's memory read register, the bank request queues and
+the ingress result register. The read tracker in the responses misses on a path of its own.
+These figures also move by a few hundred picoseconds from one run to the next on nearly the same
+RTL, because the synthesis tool relaxes the whole clock once one path misses it by far. A run of
+``make synth`` on RTL that differed only in when a WBB cancel releases the other entries of its
+line gave a worst slack of -319 ps and a layout estimate of -73 ps.
+
+The units keep the late T3 decision away from wide logic. The data banks drive their macros from
+registers in copies, as described above. Counters that T3 changes (partition occupancy, MSHR and
+WBB partition counts) store the T3 event in a register and count it one cycle later, while the
+limits are compared one cycle ahead for each value that the stored event can take, so T3 reads a
+registered bit. The MSHR file takes its commands from a register one cycle later and shows the
+waiting command in its status. The WBB writes its RAM and strobes one cycle after a command, reads
+its RAM for a read hit one cycle after the command, and sends its wake and free events from
+registers. The issue stage of the banks makes the unloaded read-hit latency 9 cycles.

@@ -1,7 +1,8 @@
 // One data bank is a one-port RAM behind an in-order request queue.
-// A request reads or writes the RAM in the access stage, and in the result stage a partial
-// write is merged and written back while the read line goes to a two-entry result queue
-// toward the WBB and the responses. Fill writes share the access stage with the queue head.
+// The issue stage picks the queue head, a fill write or a write-back and registers the RAM
+// inputs, the RAM is read or written in the access stage, and in the result stage a partial
+// write is merged for its write-back while the read line goes to a three-entry result queue
+// toward the WBB and the responses.
 module crl_bank
   import crl_pkg::*;
 #(
@@ -42,8 +43,15 @@ module crl_bank
   localparam int unsigned DEPTH = BANK_QUEUE_DEPTH;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-  localparam int unsigned HOLD_DEPTH = 2;
+  localparam int unsigned HOLD_DEPTH = 3;
   localparam int unsigned HOLD_W = $clog2(HOLD_DEPTH + 1);
+  localparam int unsigned HOLD_PTR_W = $clog2(HOLD_DEPTH);
+  localparam int unsigned ROOM_W = $clog2(HOLD_DEPTH + 3);
+
+  // The RAM inputs come from registers in this many copies, each driving a quarter of the
+  // macro rows, because synthesis leaves the nets to the macro pins unbuffered.
+  localparam int unsigned RAM_COPIES = 4;
+  localparam int unsigned COPY_W = $clog2(RAM_COPIES);
 
   // The low set bits select the bank and are not part of the word address.
   // verilator lint_off UNUSEDSIGNAL
@@ -51,6 +59,10 @@ module crl_bank
     return bank_word_t'({set[SET_W-1:BANK_W], way});
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [HOLD_PTR_W-1:0] hold_next(input logic [HOLD_PTR_W-1:0] ptr);
+    return (ptr == HOLD_PTR_W'(HOLD_DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
 
   // Request queue
   bank_req_t                     queue_r            [     DEPTH];
@@ -60,29 +72,39 @@ module crl_bank
   logic         [   COUNT_W-1:0] count_r;
   logic         [   COUNT_W-1:0] waiting_r;
 
+  // Access stage
+  logic                          access_valid_r;
+  logic                          access_read_r;
+  logic                          access_write_r;
+  bank_word_t                    access_addr_r;
+  bank_result_t                  access_out_r;
+
   // Result stage
   logic                          result_valid_r;
   logic                          result_read_r;
   logic                          result_write_r;
   bank_word_t                    result_addr_r;
+  bank_result_t                  result_out_r;
+  write_line_t                   result_wdata_r;
+  logic                          result_full_line_r;
 
   // Result queue
   bank_result_t                  hold_r             [HOLD_DEPTH];
   logic         [HOLD_DEPTH-1:0] hold_victim_sent_r;
   logic         [HOLD_DEPTH-1:0] hold_read_sent_r;
   logic         [    HOLD_W-1:0] hold_count_r;
-  logic                          hold_read_r;
-  logic                          hold_write_r;
+  logic         [HOLD_PTR_W-1:0] hold_read_r;
+  logic         [HOLD_PTR_W-1:0] hold_write_r;
 
   // Fill pick
   logic         [    FILL_W-1:0] fill_next_r;
   logic                          fill_first_r;
 
   assign o_space = (count_r < COUNT_W'(DEPTH));
-  assign o_freed = result_valid_r;
+  assign o_freed = access_valid_r;
 
-  // Access stage
-  // The access stage reads the head request and the result stage the oldest one, and each
+  // Issue stage
+  // The issue stage reads the head request and the access stage the oldest one, and each
   // uses only its own fields.
   // verilator lint_off UNUSEDSIGNAL
   bank_req_t head;
@@ -92,6 +114,7 @@ module crl_bank
   logic      head_read;
   logic      head_port;
   logic      port_free;
+  logic      merge_ahead;
   logic      room;
   logic      head_can;
   logic      fill_any;
@@ -102,16 +125,21 @@ module crl_bank
   fill_idx_t fill_pick;
 
   always_comb begin
-    head       = queue_r[issue_ptr_r];
-    late       = queue_r[free_ptr_r];
+    head = queue_r[issue_ptr_r];
+    late = queue_r[free_ptr_r];
     head_valid = (waiting_r != '0);
-    head_read  = head.victim_read || head.data_read || (head.data_write && !head.full_line);
-    head_port  = head_read || head.data_write;
-    port_free  = !(result_valid_r && result_write_r);
-    room       = (HOLD_W'(hold_count_r) + HOLD_W'(result_valid_r)) < HOLD_W'(HOLD_DEPTH);
-    head_can   = head_valid && room && (port_free || !head_port);
+    head_read = head.victim_read || head.data_read || (head.data_write && !head.full_line);
+    head_port = head_read || head.data_write;
+    port_free = !(result_valid_r && result_write_r);
+    room = (ROOM_W'(hold_count_r) + ROOM_W'(result_valid_r) + ROOM_W'(access_valid_r))
+        < ROOM_W'(HOLD_DEPTH);
 
-    fill_pick  = fill_next_r;
+    // A partial write in the access stage writes its word back two cycles later, so a head on
+    // the same word waits until then.
+    merge_ahead = access_valid_r && access_write_r && word_of(head.set, head.way) == access_addr_r;
+    head_can = head_valid && room && (!head_port || (port_free && !merge_ahead));
+
+    fill_pick = fill_next_r;
     for (int k = FILL_SLOTS - 1; k >= 0; k--) begin
       if (i_fill_valid[fill_next_r+FILL_W'(k)]) fill_pick = fill_next_r + FILL_W'(k);
     end
@@ -127,17 +155,22 @@ module crl_bank
   end
 
   // Data RAM
-  logic       ram_en;
-  logic       ram_we;
-  bank_word_t ram_addr;
-  line_data_t ram_wdata;
-  line_data_t ram_rdata;
-  line_data_t merged;
+  logic                                    ram_en;
+  logic                                    ram_we;
+  bank_word_t                              ram_addr;
+  line_data_t                              ram_wdata;
+  line_data_t                              ram_rdata;
+  line_data_t                              merged;
+  logic       [    COPY_W-1:0]             ram_copy;
+  logic       [RAM_COPIES-1:0]             ram_en_r;
+  logic       [RAM_COPIES-1:0]             ram_we_r;
+  logic       [RAM_COPIES-1:0][WORD_W-1:0] ram_addr_r;
+  line_data_t [RAM_COPIES-1:0]             ram_wdata_r;
 
   always_comb begin
     for (int i = 0; i < STRB_W; i++) begin
-      merged[8*i+:8] = (late.full_line || late.wdata.strb[i]) ? late.wdata.data[8*i+:8] :
-          ram_rdata[8*i+:8];
+      merged[8*i+:8] = (result_full_line_r || result_wdata_r.strb[i]) ?
+          result_wdata_r.data[8*i+:8] : ram_rdata[8*i+:8];
     end
 
     ram_en    = 1'b0;
@@ -160,15 +193,46 @@ module crl_bank
     end
   end
 
+  // RAM input registers
+  assign ram_copy = ram_addr[WORD_W-1-:COPY_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ram_en_r <= '0;
+      ram_we_r <= '0;
+    end else begin
+      for (int k = 0; k < RAM_COPIES; k++) begin
+        ram_en_r[k] <= ram_en && ram_copy == COPY_W'(k);
+        if (ram_en && ram_copy == COPY_W'(k)) begin
+          ram_we_r[k] <= ram_we;
+        end
+      end
+    end
+  end
+
+  // A copy loads only for its own part of the array, which also keeps synthesis from joining
+  // the copies into one register.
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < RAM_COPIES; k++) begin
+      if (ram_en && ram_copy == COPY_W'(k)) begin
+        ram_addr_r[k] <= ram_addr[WORD_W-1:0];
+      end
+      if (ram_en && ram_we && ram_copy == COPY_W'(k)) begin
+        ram_wdata_r[k] <= ram_wdata;
+      end
+    end
+  end
+
   crl_ram_1p #(
-      .DEPTH(WORDS),
-      .WIDTH(DATA_W)
+      .DEPTH (WORDS),
+      .WIDTH (DATA_W),
+      .COPIES(RAM_COPIES)
   ) u_ram (
       .i_clk  (i_clk),
-      .i_en   (ram_en),
-      .i_we   (ram_we),
-      .i_addr (ram_addr[WORD_W-1:0]),
-      .i_wdata(ram_wdata),
+      .i_en   (ram_en_r),
+      .i_we   (ram_we_r),
+      .i_addr (ram_addr_r),
+      .i_wdata(ram_wdata_r),
       .o_rdata(ram_rdata)
   );
 
@@ -180,6 +244,9 @@ module crl_bank
       free_ptr_r     <= '0;
       count_r        <= '0;
       waiting_r      <= '0;
+      access_valid_r <= 1'b0;
+      access_read_r  <= 1'b0;
+      access_write_r <= 1'b0;
       result_valid_r <= 1'b0;
       result_read_r  <= 1'b0;
       result_write_r <= 1'b0;
@@ -188,13 +255,16 @@ module crl_bank
     end else begin
       if (i_req_valid) push_ptr_r <= push_ptr_r + 1'b1;
       if (head_go) issue_ptr_r <= issue_ptr_r + 1'b1;
-      if (result_valid_r) free_ptr_r <= free_ptr_r + 1'b1;
-      count_r <= count_r + COUNT_W'(i_req_valid) - COUNT_W'(result_valid_r);
+      if (access_valid_r) free_ptr_r <= free_ptr_r + 1'b1;
+      count_r <= count_r + COUNT_W'(i_req_valid) - COUNT_W'(access_valid_r);
       waiting_r <= waiting_r + COUNT_W'(i_req_valid) - COUNT_W'(head_go);
 
-      result_valid_r <= head_go;
-      result_read_r <= head_go && head_read;
-      result_write_r <= head_go && head_read && head.data_write;
+      access_valid_r <= head_go;
+      access_read_r <= head_go && head_read;
+      access_write_r <= head_go && head_read && head.data_write;
+      result_valid_r <= access_valid_r;
+      result_read_r <= access_read_r;
+      result_write_r <= access_write_r;
 
       if (fill_go) fill_next_r <= fill_pick + 1'b1;
       if (contest) fill_first_r <= !fill_first_r;
@@ -203,7 +273,24 @@ module crl_bank
 
   always_ff @(posedge i_clk) begin
     if (i_req_valid) queue_r[push_ptr_r] <= i_req;
-    if (head_go) result_addr_r <= word_of(head.set, head.way);
+    if (head_go) begin
+      access_addr_r <= word_of(head.set, head.way);
+      access_out_r.victim <= head.victim_read;
+      access_out_r.victim_entry <= head.victim_entry;
+      access_out_r.read <= head.data_read;
+      access_out_r.tracker <= head.tracker;
+      access_out_r.marker <= head.marker;
+      access_out_r.marker_mshr <= head.marker_mshr;
+      access_out_r.data <= '0;
+    end
+    if (access_valid_r) begin
+      result_addr_r <= access_addr_r;
+      result_out_r  <= access_out_r;
+    end
+    if (access_valid_r && access_write_r) begin
+      result_wdata_r     <= late.wdata;
+      result_full_line_r <= late.full_line;
+    end
   end
 
   // Result hand-off
@@ -220,27 +307,22 @@ module crl_bank
   logic         hold_pop;
 
   always_comb begin
-    fresh.victim       = late.victim_read;
-    fresh.victim_entry = late.victim_entry;
-    fresh.read         = late.data_read;
-    fresh.tracker      = late.tracker;
-    fresh.marker       = late.marker;
-    fresh.marker_mshr  = late.marker_mshr;
-    fresh.data         = ram_rdata;
+    fresh             = result_out_r;
+    fresh.data        = ram_rdata;
 
-    hold_any           = (hold_count_r != '0);
-    front_valid        = hold_any || result_valid_r;
-    front              = hold_any ? hold_r[hold_read_r] : fresh;
-    front_victim_sent  = hold_any && hold_victim_sent_r[hold_read_r];
-    front_read_sent    = hold_any && hold_read_sent_r[hold_read_r];
+    hold_any          = (hold_count_r != '0);
+    front_valid       = hold_any || result_valid_r;
+    front             = hold_any ? hold_r[hold_read_r] : fresh;
+    front_victim_sent = hold_any && hold_victim_sent_r[hold_read_r];
+    front_read_sent   = hold_any && hold_read_sent_r[hold_read_r];
 
-    o_victim_valid     = front_valid && front.victim && !front_victim_sent;
-    o_victim.entry     = front.victim_entry;
-    o_victim.data      = front.data;
-    o_rdata_valid      = front_valid && front.read && !front_read_sent;
-    o_rdata.tracker    = front.tracker;
-    o_rdata.error      = 1'b0;
-    o_rdata.data       = front.data;
+    o_victim_valid    = front_valid && front.victim && !front_victim_sent;
+    o_victim.entry    = front.victim_entry;
+    o_victim.data     = front.data;
+    o_rdata_valid     = front_valid && front.read && !front_read_sent;
+    o_rdata.tracker   = front.tracker;
+    o_rdata.error     = 1'b0;
+    o_rdata.data      = front.data;
   end
 
   // Completion sits in its own block, so the simulator sees no loop through the ready inputs
@@ -257,15 +339,15 @@ module crl_bank
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_count_r       <= '0;
-      hold_read_r        <= 1'b0;
-      hold_write_r       <= 1'b0;
+      hold_read_r        <= '0;
+      hold_write_r       <= '0;
       hold_victim_sent_r <= '0;
       hold_read_sent_r   <= '0;
       o_marker_valid     <= 1'b0;
     end else begin
       hold_count_r <= hold_count_r + HOLD_W'(hold_push) - HOLD_W'(hold_pop);
-      if (hold_pop) hold_read_r <= !hold_read_r;
-      if (hold_push) hold_write_r <= !hold_write_r;
+      if (hold_pop) hold_read_r <= hold_next(hold_read_r);
+      if (hold_push) hold_write_r <= hold_next(hold_write_r);
       if (hold_any && !complete) begin
         if (o_victim_valid && i_victim_ready) hold_victim_sent_r[hold_read_r] <= 1'b1;
         if (o_rdata_valid && i_rdata_ready) hold_read_sent_r[hold_read_r] <= 1'b1;
@@ -287,6 +369,15 @@ module crl_bank
 
   // Assertions
 `ifndef SYNTHESIS
+  a_one_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ram_en_r));
+
+  for (genvar k = 0; k < RAM_COPIES; k++) begin : g_copy_checks
+    a_copy_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ram_en_r[k] |-> ram_addr_r[k][WORD_W-1-:COPY_W] == COPY_W'(k));
+  end
+
   a_queue_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> o_space);
   a_hold_slot_free :
@@ -294,10 +385,10 @@ module crl_bank
       result_valid_r |-> hold_count_r < HOLD_W'(HOLD_DEPTH));
   a_hold_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hold_count_r <= HOLD_W'(HOLD_DEPTH) && !(hold_push && !hold_pop && hold_count_r == HOLD_W'(HOLD_DEPTH)));
+      !(hold_push && !hold_pop && hold_count_r == HOLD_W'(HOLD_DEPTH)));
   a_read_data_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      result_valid_r && (late.victim_read || late.data_read) |-> result_read_r);
+      result_valid_r && (result_out_r.victim || result_out_r.read) |-> result_read_r);
   a_victim_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_victim_valid && !i_victim_ready |=> o_victim_valid && $stable(
@@ -314,7 +405,8 @@ module crl_bank
   ) && ((o_fill_ready & ~i_fill_valid) == '0));
   a_count_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      count_r <= COUNT_W'(DEPTH) && waiting_r + COUNT_W'(result_valid_r) == count_r);
+      count_r <= COUNT_W'(DEPTH) &&
+      waiting_r + COUNT_W'(access_valid_r) == count_r);
 `endif
 
 endmodule

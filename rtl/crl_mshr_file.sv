@@ -99,8 +99,15 @@ module crl_mshr_file
   logic         [       MSHRS-1:0] alloc_hit;
   logic         [       MSHRS-1:0] merge_hit;
   logic         [       MSHRS-1:0] merge_read;
-  logic         [       MSHRS-1:0] merge_write;
   logic                            merge_prev_r;
+
+  // Command applied to the entries one cycle late, of which the entries read most fields
+  logic                            alloc_r;
+  logic                            merge_r;
+  // verilator lint_off UNUSEDSIGNAL
+  mshr_cmd_t                       cmd_r;
+  // verilator lint_on UNUSEDSIGNAL
+  line_addr_t                      status_line        [     MSHRS];
   logic         [     INDEX_W-1:0] merge_prev_index_r;
 
   // Fill beat and hand-over
@@ -161,21 +168,36 @@ module crl_mshr_file
   endfunction
 
   // Command decode
-  // The command comes late from T3, so the index is decoded once and every
-  // entry sees only its own select line.
+  // The command comes late from T3, so the entries take it one cycle later from a register, and
+  // until then the status shows the entry as the command leaves it.
   assign alloc = i_cmd_valid && (i_cmd.cmd == MSHR_ALLOC);
   assign merge = i_cmd_valid && (i_cmd.cmd == MSHR_MERGE);
   assign cmd_write = i_cmd_valid && i_cmd.write_target;
   assign cmd_index = INDEX_W'(i_cmd.index);
-  assign promote = merge && i_cmd.promote && prefetch_r[cmd_index];
+  assign promote = merge && i_cmd.promote && o_status[cmd_index].prefetch;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_r <= 1'b0;
+      merge_r <= 1'b0;
+    end else begin
+      alloc_r <= alloc;
+      merge_r <= merge;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_cmd_valid) begin
+      cmd_r <= i_cmd;
+    end
+  end
 
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
-      cmd_hit[m] = cmd_index == INDEX_W'(m);
-      alloc_hit[m] = alloc && cmd_hit[m];
-      merge_hit[m] = merge && cmd_hit[m];
-      merge_read[m] = merge_hit[m] && i_cmd.read_target;
-      merge_write[m] = merge_hit[m] && i_cmd.write_target;
+      cmd_hit[m] = INDEX_W'(cmd_r.index) == INDEX_W'(m);
+      alloc_hit[m] = alloc_r && cmd_hit[m];
+      merge_hit[m] = merge_r && cmd_hit[m];
+      merge_read[m] = merge_hit[m] && cmd_r.read_target;
     end
   end
 
@@ -201,7 +223,8 @@ module crl_mshr_file
         if (alloc_hit[m]) begin
           valid_r[m]  <= 1'b1;
           closed_r[m] <= 1'b0;
-          marked_r[m] <= i_cmd.no_allocate;
+          // The bank may finish the marker in the very cycle the allocation is applied
+          marked_r[m] <= cmd_r.no_allocate || marker_seen[m];
         end else begin
           if (handover && handover_mshr == INDEX_W'(m)) begin
             valid_r[m] <= 1'b0;
@@ -233,18 +256,18 @@ module crl_mshr_file
     end else begin
       for (int m = 0; m < MSHRS; m++) begin
         if (alloc_hit[m]) begin
-          line_r[m]        <= i_cmd.line;
-          way_r[m]         <= i_cmd.way;
-          no_allocate_r[m] <= i_cmd.no_allocate;
-          prefetch_r[m]    <= i_cmd.prefetch;
-          part_r[m]        <= i_cmd.part;
-          core_r[m]        <= i_cmd.core;
-          targets_r[m]     <= TARGET_CNT_W'(i_cmd.read_target || i_cmd.write_target);
-          reads_r[m]       <= TARGET_CNT_W'(i_cmd.read_target);
+          line_r[m]        <= cmd_r.line;
+          way_r[m]         <= cmd_r.way;
+          no_allocate_r[m] <= cmd_r.no_allocate;
+          prefetch_r[m]    <= cmd_r.prefetch;
+          part_r[m]        <= cmd_r.part;
+          core_r[m]        <= cmd_r.core;
+          targets_r[m]     <= TARGET_CNT_W'(cmd_r.read_target || cmd_r.write_target);
+          reads_r[m]       <= TARGET_CNT_W'(cmd_r.read_target);
         end else if (merge_hit[m]) begin
-          targets_r[m] <= targets_r[m] + TARGET_CNT_W'(i_cmd.read_target || i_cmd.write_target);
-          reads_r[m]   <= reads_r[m] + TARGET_CNT_W'(i_cmd.read_target);
-          if (i_cmd.promote) begin
+          targets_r[m] <= targets_r[m] + TARGET_CNT_W'(cmd_r.read_target || cmd_r.write_target);
+          reads_r[m]   <= reads_r[m] + TARGET_CNT_W'(cmd_r.read_target);
+          if (cmd_r.promote) begin
             prefetch_r[m] <= 1'b0;
           end
         end
@@ -260,11 +283,12 @@ module crl_mshr_file
       for (int k = 0; k < MSHR_TARGETS; k++) begin
         if ((alloc_hit[m] && k == 0)
             || (merge_read[m] && reads_r[m][TARGET_W-1:0] == TARGET_W'(k))) begin
-          trackers_r[m][k] <= i_cmd.tracker;
+          trackers_r[m][k] <= cmd_r.tracker;
         end
       end
-      if (alloc_hit[m] || merge_write[m]) begin
-        strb_r[m] <= (strb_r[m] & {STRB_W{!alloc}}) | (i_cmd.wdata.strb & {STRB_W{i_cmd.write_target}});
+      if (alloc_hit[m] || (merge_hit[m] && cmd_r.write_target)) begin
+        strb_r[m] <= (strb_r[m] & {STRB_W{!alloc_r}}) |
+            (cmd_r.wdata.strb & {STRB_W{cmd_r.write_target}});
       end
     end
   end
@@ -455,7 +479,7 @@ module crl_mshr_file
       .i_push_valid(alloc),
       .i_push_index(cmd_index),
       .i_push_line (i_cmd.line),
-      .i_line      (line_r),
+      .i_line      (status_line),
       .o_m_arvalid (o_m_arvalid),
       .i_m_arready (i_m_arready),
       .o_m_arid    (o_m_arid),
@@ -485,13 +509,20 @@ module crl_mshr_file
     o_free_any   = 1'b0;
     o_free_index = '0;
     for (int m = MSHRS - 1; m >= 0; m--) begin
-      if (!valid_r[m]) begin
+      if (!valid_r[m] && !alloc_hit[m]) begin
         o_free_any   = 1'b1;
         o_free_index = mshr_idx_t'(m);
       end
     end
   end
 
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      status_line[m] = o_status[m].line;
+    end
+  end
+
+  // The command of the last cycle shows in the status as if it were applied already
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
       o_status[m].valid       = valid_r[m];
@@ -504,6 +535,22 @@ module crl_mshr_file
       o_status[m].prefetch    = prefetch_r[m];
       o_status[m].part        = part_r[m];
       o_status[m].core        = core_r[m];
+      if (alloc_hit[m]) begin
+        o_status[m].valid       = 1'b1;
+        o_status[m].line        = cmd_r.line;
+        o_status[m].way         = cmd_r.way;
+        o_status[m].no_allocate = cmd_r.no_allocate;
+        o_status[m].open        = 1'b1;
+        o_status[m].has_read    = cmd_r.read_target;
+        o_status[m].targets     = TARGET_CNT_W'(cmd_r.read_target || cmd_r.write_target);
+        o_status[m].prefetch    = cmd_r.prefetch;
+        o_status[m].part        = cmd_r.part;
+        o_status[m].core        = cmd_r.core;
+      end else if (merge_hit[m]) begin
+        o_status[m].has_read = reads_r[m] != '0 || cmd_r.read_target;
+        o_status[m].targets = targets_r[m] + TARGET_CNT_W'(cmd_r.read_target || cmd_r.write_target);
+        o_status[m].prefetch = prefetch_r[m] && !cmd_r.promote;
+      end
     end
   end
 
@@ -561,7 +608,7 @@ module crl_mshr_file
 
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc |-> o_free_any && i_cmd.index == o_free_index && !valid_r[cmd_index]);
+      alloc |-> o_free_any && i_cmd.index == o_free_index && !o_status[cmd_index].valid);
 
   a_alloc_one_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -573,8 +620,7 @@ module crl_mshr_file
       alloc |-> i_cmd.set == set_t'(i_cmd.line[SET_W-1:0]));
 
   a_merge_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      merge |-> valid_r[cmd_index] && !closed_r[cmd_index]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) merge |-> o_status[cmd_index].open);
 
   a_merge_one_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -582,11 +628,11 @@ module crl_mshr_file
 
   a_merge_target_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      merge |-> targets_r[cmd_index] < TARGET_CNT_W'(MSHR_TARGETS));
+      merge |-> o_status[cmd_index].targets < TARGET_CNT_W'(MSHR_TARGETS));
 
   a_no_write_behind_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      merge && i_cmd.write_target |-> reads_r[cmd_index] == '0);
+      merge && i_cmd.write_target |-> !o_status[cmd_index].has_read);
 
   a_prefetch_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
@@ -617,8 +663,10 @@ module crl_mshr_file
   for (genvar b = 0; b < BANKS; b++) begin : g_marker_checks
     a_marker_expected :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_marker_valid[b] |-> i_marker_mshr[b] < mshr_idx_t'(MSHRS) && valid_r[marker_index[b]]
-            && !marked_r[marker_index[b]] && line_r[marker_index[b]][BANK_W-1:0] == BANK_W'(b));
+        i_marker_valid[b] |-> i_marker_mshr[b] < mshr_idx_t'(MSHRS)
+            && o_status[marker_index[b]].valid
+            && (alloc_hit[marker_index[b]] ? !cmd_r.no_allocate : !marked_r[marker_index[b]])
+            && o_status[marker_index[b]].line[BANK_W-1:0] == BANK_W'(b));
   end
 
   for (genvar m = 0; m < MSHRS; m++) begin : g_entry_checks

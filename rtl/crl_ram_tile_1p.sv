@@ -2,17 +2,19 @@
 // The macro is chosen at elaboration as the one that covers the array for the least cost.
 // A read enables only the row of macros that holds the word, and the row index is
 // registered with the read so that the output mux follows the macros' one-cycle latency.
+// Each input copy drives only the rows of its own part of the address range.
 module crl_ram_tile_1p #(
     parameter int unsigned DEPTH = 8192,
     parameter int unsigned WIDTH = 512,
+    parameter int unsigned COPIES = 1,
     localparam int unsigned AW = $clog2(DEPTH)
 ) (
-    input  logic             i_clk,
-    input  logic             i_en,
-    input  logic             i_we,
-    input  logic [   AW-1:0] i_addr,
-    input  logic [WIDTH-1:0] i_wdata,
-    output logic [WIDTH-1:0] o_rdata
+    input  logic                         i_clk,
+    input  logic [COPIES-1:0]            i_en,
+    input  logic [COPIES-1:0]            i_we,
+    input  logic [COPIES-1:0][   AW-1:0] i_addr,
+    input  logic [COPIES-1:0][WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0]            o_rdata
 );
 
   // Macro table
@@ -56,31 +58,40 @@ module crl_ram_tile_1p #(
   localparam int unsigned PAD_W = COLS * MW;
   localparam int unsigned ROW_SLOTS = 1 << ROW_W;
 
-  // Address split
-  logic [  MAW-1:0] word_addr;
-  logic [ROW_W-1:0] row;
+  // Rows per copy, or copies per row where the tile has fewer rows than copies
+  localparam int unsigned ROWS_PER_COPY = ROWS >= COPIES ? ROWS / COPIES : 1;
+  localparam int unsigned COPIES_PER_ROW = ROWS >= COPIES ? 1 : COPIES / ROWS;
+
+  function automatic logic [MAW-1:0] word_of(input logic [AW-1:0] addr);
+    return MAW'(addr);
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [ROW_W-1:0] row_of(input logic [AW-1:0] addr);
+    return ROWS > 1 ? ROW_W'(addr >> MAW) : '0;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   logic [ROW_W-1:0] read_row_r;
-  logic [PAD_W-1:0] wdata_pad;
+  logic [ROW_W-1:0] read_row;
+  logic             read_any;
   logic [PAD_W-1:0] rdata_rows [ROW_SLOTS];
 
-  if (AW >= MAW) begin : g_word_cut
-    assign word_addr = i_addr[MAW-1:0];
-  end else begin : g_word_pad
-    assign word_addr = {{(MAW - AW) {1'b0}}, i_addr};
-  end
-
-  if (ROWS > 1) begin : g_rows
-    assign row = ROW_W'(i_addr >> MAW);
-  end else begin : g_one_row
-    assign row = '0;
-  end
-
-  assign wdata_pad = PAD_W'(i_wdata);
-
   // Read row
+  always_comb begin
+    read_any = 1'b0;
+    read_row = '0;
+    for (int k = 0; k < COPIES; k++) begin
+      if (i_en[k] && !i_we[k]) begin
+        read_any = 1'b1;
+        read_row = row_of(i_addr[k]);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (i_en && !i_we) begin
-      read_row_r <= row;
+    if (read_any) begin
+      read_row_r <= read_row;
     end
   end
 
@@ -93,16 +104,34 @@ module crl_ram_tile_1p #(
 
   // Macro array
   for (genvar r = 0; r < ROWS; r++) begin : g_row
-    logic row_en;
+    localparam int unsigned FIRST_COPY = ROWS >= COPIES ? r / ROWS_PER_COPY : r * COPIES_PER_ROW;
 
-    assign row_en = i_en && (row == ROW_W'(r));
+    logic             row_en;
+    logic             row_we;
+    logic [  MAW-1:0] word_addr;
+    logic [PAD_W-1:0] wdata_pad;
+
+    always_comb begin
+      row_en    = 1'b0;
+      row_we    = i_we[FIRST_COPY];
+      word_addr = word_of(i_addr[FIRST_COPY]);
+      wdata_pad = PAD_W'(i_wdata[FIRST_COPY]);
+      for (int k = FIRST_COPY; k < FIRST_COPY + COPIES_PER_ROW; k++) begin
+        if (i_en[k] && row_of(i_addr[k]) == ROW_W'(r)) begin
+          row_en    = 1'b1;
+          row_we    = i_we[k];
+          word_addr = word_of(i_addr[k]);
+          wdata_pad = PAD_W'(i_wdata[k]);
+        end
+      end
+    end
 
     for (genvar c = 0; c < COLS; c++) begin : g_col
       if (KIND == 0) begin : g_256x256
         fakeram7_256x256 u_macro (
             .clk    (i_clk),
             .ce_in  (row_en),
-            .we_in  (i_we),
+            .we_in  (row_we),
             .addr_in(word_addr),
             .wd_in  (wdata_pad[c*MW+:MW]),
             .rd_out (rdata_rows[r][c*MW+:MW])
@@ -111,7 +140,7 @@ module crl_ram_tile_1p #(
         fakeram7_2048x39 u_macro (
             .clk    (i_clk),
             .ce_in  (row_en),
-            .we_in  (i_we),
+            .we_in  (row_we),
             .addr_in(word_addr),
             .wd_in  (wdata_pad[c*MW+:MW]),
             .rd_out (rdata_rows[r][c*MW+:MW])
@@ -120,7 +149,7 @@ module crl_ram_tile_1p #(
         fakeram7_256x32 u_macro (
             .clk    (i_clk),
             .ce_in  (row_en),
-            .we_in  (i_we),
+            .we_in  (row_we),
             .addr_in(word_addr),
             .wd_in  (wdata_pad[c*MW+:MW]),
             .rd_out (rdata_rows[r][c*MW+:MW])

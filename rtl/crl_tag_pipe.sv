@@ -212,6 +212,15 @@ module crl_tag_pipe
 
   // Occupancy and statistics
   occupancy_t                    occupancy_r          [           PARTS];
+  logic         [     PARTS-1:0] occ_up_r;
+  logic         [     PARTS-1:0] occ_down_r;
+  occupancy_t                    occupancy_nxt        [           PARTS];
+  logic         [     PARTS-1:0] at_max_up_r;
+  logic         [     PARTS-1:0] at_max_same_r;
+  logic         [     PARTS-1:0] at_max_down_r;
+  logic         [     PARTS-1:0] protected_up_r;
+  logic         [     PARTS-1:0] protected_same_r;
+  logic         [     PARTS-1:0] protected_down_r;
   stat_event_t                   t3_stat;
   stat_event_t                   deferred_stat;
   stat_event_t                   deferred_stat_r      [EMPTY_SLOT_DELAY];
@@ -431,10 +440,20 @@ module crl_tag_pipe
   end
 
   // Occupancy limits from counts that hold every older allocation
+  // The last T3 change is still in its event register. The limits are compared one cycle
+  // ahead for each change it can be, so T3 only picks one of three registered bits.
   always_comb begin
     for (int part = 0; part < PARTS; part++) begin
-      at_max[part] = occupancy_r[part] >= i_config.max_lines[part];
-      protected_part[part] = occupancy_r[part] <= i_config.min_lines[part];
+      if (occ_up_r[part] && !occ_down_r[part]) begin
+        at_max[part] = at_max_up_r[part];
+        protected_part[part] = protected_up_r[part];
+      end else if (occ_down_r[part] && !occ_up_r[part]) begin
+        at_max[part] = at_max_down_r[part];
+        protected_part[part] = protected_down_r[part];
+      end else begin
+        at_max[part] = at_max_same_r[part];
+        protected_part[part] = protected_same_r[part];
+      end
     end
   end
 
@@ -558,23 +577,50 @@ module crl_tag_pipe
   end
 
   // Occupancy
+  // The T3 change is registered as it comes and counted one cycle later, because T3 decides
+  // it too late for the adders.
+  always_comb begin
+    for (int part = 0; part < PARTS; part++) begin
+      occupancy_nxt[part] = occupancy_r[part];
+      if (occ_up_r[part] && !occ_down_r[part]) begin
+        occupancy_nxt[part] = occupancy_r[part] + OCC_W'(1);
+      end else if (occ_down_r[part] && !occ_up_r[part]) begin
+        occupancy_nxt[part] = occupancy_r[part] - OCC_W'(1);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      occ_up_r   <= '0;
+      occ_down_r <= '0;
       for (int part = 0; part < PARTS; part++) begin
         occupancy_r[part] <= '0;
       end
     end else begin
       for (int part = 0; part < PARTS; part++) begin
-        logic up;
-        logic down;
-        up   = occ_inc && (occ_inc_part == part_t'(part));
-        down = occ_dec && (occ_dec_part == part_t'(part));
-        if (up && !down) begin
-          occupancy_r[part] <= occupancy_r[part] + OCC_W'(1);
-        end else if (down && !up) begin
-          occupancy_r[part] <= occupancy_r[part] - OCC_W'(1);
-        end
+        occ_up_r[part]    <= occ_inc && (occ_inc_part == part_t'(part));
+        occ_down_r[part]  <= occ_dec && (occ_dec_part == part_t'(part));
+        occupancy_r[part] <= occupancy_nxt[part];
       end
+    end
+  end
+
+  // Limits of the next cycle, for an increment, no change and a decrement by the T3 of this one
+  always_ff @(posedge i_clk) begin
+    for (int part = 0; part < PARTS; part++) begin
+      logic [OCC_W:0] count;
+      logic [OCC_W:0] max_lines;
+      logic [OCC_W:0] min_lines;
+      count = (OCC_W + 1)'(occupancy_nxt[part]);
+      max_lines = (OCC_W + 1)'(i_config.max_lines[part]);
+      min_lines = (OCC_W + 1)'(i_config.min_lines[part]);
+      at_max_up_r[part] <= count + 1'b1 >= max_lines;
+      at_max_same_r[part] <= count >= max_lines;
+      at_max_down_r[part] <= count >= max_lines + 1'b1;
+      protected_up_r[part] <= count + 1'b1 <= min_lines;
+      protected_same_r[part] <= count <= min_lines;
+      protected_down_r[part] <= count <= min_lines + 1'b1;
     end
   end
 
@@ -669,8 +715,7 @@ module crl_tag_pipe
   for (genvar part = 0; part < PARTS; part++) begin : g_occupancy_checks
     a_occupancy_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        occ_dec && (occ_dec_part == part_t'(part)) &&
-        !(occ_inc && (occ_inc_part == part_t'(part))) |-> occupancy_r[part] != '0);
+        occ_down_r[part] && !occ_up_r[part] |-> occupancy_r[part] != '0);
 
     a_occupancy_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,7 +3,8 @@
 // Sixteen entries hold dirty victims, no-allocate writes and write-through bytes of error fills until
 // memory has acknowledged them. Entries drain oldest first, and a line never has two writes in flight
 // downstream. The tag pipeline reads, merges into and cancels entries that hold their data, and those
-// commands win over the drain on the same entry in the same cycle.
+// commands win over the drain on the same entry in the same cycle. The data RAM ports are driven from
+// registers, so RAM writes and read hits take effect one cycle after their command.
 module crl_wbb
   import crl_pkg::*;
 (
@@ -62,21 +63,28 @@ module crl_wbb
   localparam int unsigned PART_COUNT_W = $clog2(WBB_ENTRIES + 1);
 
   // Entry state
-  wbb_state_e                                  state_r          [     WBB_ENTRIES];
-  wbb_state_e                                  state_nxt        [     WBB_ENTRIES];
-  line_addr_t                                  line_r           [     WBB_ENTRIES];
-  part_t                                       part_r           [     WBB_ENTRIES];
-  line_strb_t                                  strb_r           [     WBB_ENTRIES];
+  wbb_state_e                                  state_r            [     WBB_ENTRIES];
+  wbb_state_e                                  state_nxt          [     WBB_ENTRIES];
+  line_addr_t                                  line_r             [     WBB_ENTRIES];
+  part_t                                       part_r             [     WBB_ENTRIES];
+  line_strb_t                                  strb_r             [     WBB_ENTRIES];
   logic         [             WBB_ENTRIES-1:0] blocked_r;
   logic         [             WBB_ENTRIES-1:0] blocked_nxt;
-  logic         [             WBB_ENTRIES-1:0] older_r          [     WBB_ENTRIES];
-  logic         [             WBB_ENTRIES-1:0] older_nxt        [     WBB_ENTRIES];
+  logic                                        block_check_r;
+  wbb_idx_t                                    block_entry_r;
+  logic                                        cancel_r;
+  wbb_idx_t                                    cancel_entry_r;
+  logic         [             WBB_ENTRIES-1:0] older_r            [     WBB_ENTRIES];
+  logic         [             WBB_ENTRIES-1:0] older_nxt          [     WBB_ENTRIES];
 
   // Read queue towards the responses
-  read_data_t                                  read_queue_r     [READ_QUEUE_DEPTH];
+  read_data_t                                  read_queue_r       [READ_QUEUE_DEPTH];
   logic         [            READ_COUNT_W-1:0] read_count_r;
   logic         [$clog2(READ_QUEUE_DEPTH)-1:0] read_head_r;
   logic         [$clog2(READ_QUEUE_DEPTH)-1:0] read_tail_r;
+  logic                                        read_cmd_r;
+  wbb_idx_t                                    read_entry_r;
+  tracker_idx_t                                read_cmd_tracker_r;
   logic                                        read_pending_r;
   tracker_idx_t                                read_tracker_r;
   logic                                        read_full_r;
@@ -98,8 +106,16 @@ module crl_wbb
   line_data_t                                  ram_rd_data;
   logic                                        ram_wr_en;
   wbb_idx_t                                    ram_wr_addr;
+  logic                                        ram_wr_en_r;
+  wbb_idx_t                                    ram_wr_addr_r;
   line_data_t                                  ram_wr_data;
+  line_strb_t                                  ram_wr_strb;
+  logic                                        ram_wr_merge_r;
   line_data_t                                  ram_wr_mask;
+
+  // Wake and free events, sent one cycle late
+  logic         [             WBB_ENTRIES-1:0] wake;
+  logic         [             WBB_ENTRIES-1:0] freed;
 
   // Command decode
   logic                                        cmd_alloc;
@@ -107,7 +123,7 @@ module crl_wbb
   logic                                        cmd_cancel;
   logic                                        cmd_read;
   logic                                        cmd_writes_ram;
-  logic                                        cmd_touches      [     WBB_ENTRIES];
+  logic                                        cmd_touches        [     WBB_ENTRIES];
 
   assign cmd_alloc      = i_cmd_valid && i_cmd.alloc;
   assign cmd_merge      = i_cmd_valid && i_cmd.action == WBB_MERGE;
@@ -138,10 +154,11 @@ module crl_wbb
   logic [ WBB_ENTRIES-1:0] free_mask;
   logic [PART_COUNT_W-1:0] part_count[PARTS];
 
+  // An entry freed while its read hit waits for the RAM port is not handed out before the read
   always_comb begin
     free_mask = '0;
     for (int e = 0; e < WBB_ENTRIES; e++) begin
-      free_mask[e] = state_r[e] == WBB_FREE;
+      free_mask[e] = state_r[e] == WBB_FREE && !(read_cmd_r && read_entry_r == wbb_idx_t'(e));
     end
   end
 
@@ -156,14 +173,21 @@ module crl_wbb
 
   assign o_free_any = |free_mask;
 
-  // Per-partition counts are kept in registers, so the cap check is a compare of registered values
-  logic [PART_COUNT_W-1:0] part_count_nxt[PARTS];
-  logic [PARTS-1:0] part_full_r;
+  // Per-partition counts
+  // The allocation is registered as it comes, because T3 decides it too late for the adders,
+  // and counted one cycle later. The cap is compared one cycle ahead with and without it.
+  // Frees are counted one cycle late as well, which only keeps a partition capped one cycle
+  // longer.
+  logic [PART_COUNT_W-1:0] part_count_nxt          [PARTS];
+  logic [       PARTS-1:0] count_alloc_r;
+  logic [       PARTS-1:0] part_full_r;
+  logic [       PARTS-1:0] part_full_after_alloc_r;
+  logic [       PARTS-1:0] part_full;
 
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
       part_count_nxt[p] = part_count[p];
-      if (alloc_fire && alloc_part == part_t'(p)) begin
+      if (count_alloc_r[p]) begin
         part_count_nxt[p] = part_count_nxt[p] + 1'b1;
       end
       for (int e = 0; e < WBB_ENTRIES; e++) begin
@@ -179,25 +203,40 @@ module crl_wbb
       for (int p = 0; p < PARTS; p++) begin
         part_count[p] <= '0;
       end
+      count_alloc_r <= '0;
       part_full_r <= '0;
+      part_full_after_alloc_r <= '0;
     end else begin
       for (int p = 0; p < PARTS; p++) begin
-        part_count[p]  <= part_count_nxt[p];
+        part_count[p] <= part_count_nxt[p];
         part_full_r[p] <= part_count_nxt[p] >= PART_COUNT_W'(WBB_PART_MAX);
+        part_full_after_alloc_r[p] <= part_count_nxt[p] >= PART_COUNT_W'(WBB_PART_MAX - 1);
+        count_alloc_r[p] <= alloc_fire && alloc_part == part_t'(p);
       end
     end
   end
 
-  assign o_part_ok = o_free_any ? ~part_full_r : '0;
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      part_full[p] = count_alloc_r[p] ? part_full_after_alloc_r[p] : part_full_r[p];
+    end
+  end
+
+  assign o_part_ok = o_free_any ? ~part_full : '0;
 
 
   // Status towards the tag pipeline
   // A full read queue hides every entry's full flag, so read hits replay until the queue drains.
+  // An entry whose read hit still waits for the RAM port shows as reserved, so a command on it
+  // replays, and it is woken in that cycle.
   always_comb begin
     for (int e = 0; e < WBB_ENTRIES; e++) begin
       o_status[e].state = state_r[e];
-      o_status[e].line  = line_r[e];
-      o_status[e].full  = &strb_r[e] && !read_full_r;
+      if (read_cmd_r && read_entry_r == wbb_idx_t'(e) && state_r[e] != WBB_FREE) begin
+        o_status[e].state = WBB_RESERVED;
+      end
+      o_status[e].line = line_r[e];
+      o_status[e].full = &strb_r[e] && !read_full_r;
     end
   end
 
@@ -210,8 +249,10 @@ module crl_wbb
   assign o_wt_ready = wt_alloc;
 
   // Drain selection
-  // The oldest entry holding data whose line has no write in flight is launched, unless the tag
-  // pipeline acts on it in this cycle or needs the RAM read port.
+  // The oldest entry holding data whose line has no write in flight is read from the RAM while
+  // the read hits leave the port free. It is launched unless the tag pipeline acts on it in this
+  // cycle, in which case the read is dropped and the entry tried again. The pick leaves out the
+  // entry whose RAM write is still in its register.
   logic     [WBB_ENTRIES-1:0] drain_ready;
   logic     [WBB_ENTRIES-1:0] drain_pick;
   logic                       drain_fire;
@@ -223,7 +264,8 @@ module crl_wbb
 
   always_comb begin
     for (int e = 0; e < WBB_ENTRIES; e++) begin
-      drain_ready[e] = state_r[e] == WBB_DATA && !blocked_r[e] && !cmd_touches[e];
+      drain_ready[e] = state_r[e] == WBB_DATA && !blocked_r[e]
+          && !(ram_wr_en_r && ram_wr_addr_r == wbb_idx_t'(e));
     end
     for (int e = 0; e < WBB_ENTRIES; e++) begin
       drain_pick[e] = drain_ready[e] && !(|(drain_ready & older_r[e]));
@@ -239,38 +281,79 @@ module crl_wbb
     end
   end
 
-  assign drain_fire = |drain_pick && !cmd_read && launch_slot_free && i_init_done;
+  logic drain_read;
+
+  assign drain_read = |drain_pick && !read_cmd_r && launch_slot_free && i_init_done;
+  assign drain_fire = drain_read && !cmd_touches[drain_entry];
 
   // RAM port use
   always_comb begin
-    ram_rd_en   = cmd_read || drain_fire;
-    ram_rd_addr = cmd_read ? i_cmd.action_entry : drain_entry;
+    ram_rd_en   = read_cmd_r || drain_read;
+    ram_rd_addr = read_cmd_r ? read_entry_r : drain_entry;
   end
 
   always_comb begin
     ram_wr_en   = 1'b0;
     ram_wr_addr = '0;
-    ram_wr_data = '0;
-    ram_wr_mask = '0;
     if (cmd_writes_ram) begin
       ram_wr_en   = 1'b1;
       ram_wr_addr = cmd_merge ? i_cmd.action_entry : o_free_index;
-      ram_wr_data = i_cmd.wdata.data;
-      for (int b = 0; b < STRB_W; b++) begin
-        ram_wr_mask[8*b+:8] = {8{i_cmd.wdata.strb[b]}};
-      end
     end else if (i_victim_valid) begin
       ram_wr_en   = 1'b1;
       ram_wr_addr = i_victim.entry;
-      ram_wr_data = i_victim.data;
-      ram_wr_mask = '1;
     end else if (wt_alloc) begin
       ram_wr_en   = 1'b1;
       ram_wr_addr = o_free_index;
-      ram_wr_data = i_wt.wdata.data;
-      for (int b = 0; b < STRB_W; b++) begin
-        ram_wr_mask[8*b+:8] = {8{i_wt.wdata.strb[b]}};
-      end
+    end
+  end
+
+  // The line of the tag pipeline and that of a victim or write-through are registered apart,
+  // and the choice between them is made behind the registers, so the T3 decision does not
+  // steer the 512 data bits.
+  logic       wr_from_cmd_r;
+  line_data_t cmd_data_r;
+  line_strb_t cmd_strb_r;
+  line_data_t other_data_r;
+  line_strb_t other_strb_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_cmd_valid) begin
+      cmd_data_r <= i_cmd.wdata.data;
+      cmd_strb_r <= i_cmd.wdata.strb;
+    end
+    if (i_victim_valid) begin
+      other_data_r <= i_victim.data;
+      other_strb_r <= '1;
+    end else if (i_wt_valid) begin
+      other_data_r <= i_wt.wdata.data;
+      other_strb_r <= i_wt.wdata.strb;
+    end
+  end
+
+  assign ram_wr_data = wr_from_cmd_r ? cmd_data_r : other_data_r;
+  assign ram_wr_strb = wr_from_cmd_r ? cmd_strb_r : other_strb_r;
+
+  // The write waits one cycle in registers. A read in that cycle never needs the word, because
+  // the drain leaves the entry out and a read hit reaches the RAM one cycle after its command.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ram_wr_en_r <= 1'b0;
+    end else begin
+      ram_wr_en_r <= ram_wr_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ram_wr_en) begin
+      ram_wr_addr_r  <= ram_wr_addr;
+      ram_wr_merge_r <= cmd_merge;
+      wr_from_cmd_r  <= cmd_writes_ram;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < STRB_W; b++) begin
+      ram_wr_mask[8*b+:8] = {8{ram_wr_strb[b]}};
     end
   end
 
@@ -282,8 +365,8 @@ module crl_wbb
       .i_rd_en  (ram_rd_en),
       .i_rd_addr(ram_rd_addr),
       .o_rd_data(ram_rd_data),
-      .i_wr_en  (ram_wr_en),
-      .i_wr_addr(ram_wr_addr),
+      .i_wr_en  (ram_wr_en_r),
+      .i_wr_addr(ram_wr_addr_r),
       .i_wr_data(ram_wr_data),
       .i_wr_mask(ram_wr_mask)
   );
@@ -299,8 +382,8 @@ module crl_wbb
   // Entry next state
   always_comb begin
     blocked_nxt = blocked_r;
-    o_wake      = '0;
-    o_freed     = '0;
+    wake        = '0;
+    freed       = '0;
     for (int e = 0; e < WBB_ENTRIES; e++) begin
       state_nxt[e] = state_r[e];
       older_nxt[e] = older_r[e];
@@ -309,16 +392,20 @@ module crl_wbb
     // Victim data arrival
     if (victim_write) begin
       state_nxt[i_victim.entry] = WBB_DATA;
-      o_wake[i_victim.entry]    = 1'b1;
+      wake[i_victim.entry]    = 1'b1;
     end
 
     // Cancel by an overtaking full-line write
+    // The entries of its line are released one cycle later, from a register, which only delays
+    // their drain.
     if (cmd_cancel) begin
       state_nxt[i_cmd.action_entry] = WBB_FREE;
-      o_wake[i_cmd.action_entry]    = 1'b1;
-      o_freed[i_cmd.action_entry]   = 1'b1;
+      wake[i_cmd.action_entry]    = 1'b1;
+      freed[i_cmd.action_entry]   = 1'b1;
+    end
+    if (cancel_r) begin
       for (int e = 0; e < WBB_ENTRIES; e++) begin
-        if (state_r[e] != WBB_FREE && line_r[e] == line_r[i_cmd.action_entry]) begin
+        if (state_r[e] != WBB_FREE && line_r[e] == line_r[cancel_entry_r]) begin
           blocked_nxt[e] = 1'b0;
         end
       end
@@ -327,14 +414,14 @@ module crl_wbb
     // Launch
     if (drain_fire) begin
       state_nxt[drain_entry] = WBB_SENT;
-      o_wake[drain_entry]    = 1'b1;
+      wake[drain_entry]    = 1'b1;
     end
 
     // Completion, which releases a later entry of the same line
     if (b_fire) begin
       state_nxt[b_entry] = WBB_FREE;
-      o_wake[b_entry]    = 1'b1;
-      o_freed[b_entry]   = 1'b1;
+      wake[b_entry]    = 1'b1;
+      freed[b_entry]   = 1'b1;
       for (int e = 0; e < WBB_ENTRIES; e++) begin
         if (state_r[e] != WBB_FREE && line_r[e] == line_r[b_entry]) begin
           blocked_nxt[e] = 1'b0;
@@ -347,22 +434,32 @@ module crl_wbb
       state_nxt[alloc_entry]   = (cmd_alloc && !i_cmd.alloc_data) ? WBB_RESERVED : WBB_DATA;
       blocked_nxt[alloc_entry] = 1'b0;
       for (int e = 0; e < WBB_ENTRIES; e++) begin
-        if (state_r[e] != WBB_FREE && line_r[e] == alloc_line && !(b_fire && b_entry == wbb_idx_t'(e))
-            && !(cmd_cancel && i_cmd.action_entry == wbb_idx_t'(e))) begin
-          blocked_nxt[alloc_entry] = 1'b1;
-        end
-      end
-      for (int e = 0; e < WBB_ENTRIES; e++) begin
         older_nxt[alloc_entry][e] = state_r[e] != WBB_FREE;
         older_nxt[e][alloc_entry] = 1'b0;
       end
+    end
+
+    // The entry allocated in the last cycle is blocked by any other entry of its line that is
+    // still there. It cannot drain before this, because its data is not yet in the RAM.
+    if (block_check_r) begin
+      for (int e = 0; e < WBB_ENTRIES; e++) begin
+        if (wbb_idx_t'(e) != block_entry_r && state_r[e] != WBB_FREE
+            && line_r[e] == line_r[block_entry_r] && !(b_fire && b_entry == wbb_idx_t'(e))) begin
+          blocked_nxt[block_entry_r] = 1'b1;
+        end
+      end
+    end
+
+    // A read hit waiting for the RAM port hides its entry for one cycle
+    if (read_cmd_r) begin
+      wake[read_entry_r] = 1'b1;
     end
 
     // The read queue draining lets every read hit try again
     if (read_full_r && !read_full_nxt) begin
       for (int e = 0; e < WBB_ENTRIES; e++) begin
         if (state_r[e] == WBB_DATA || state_r[e] == WBB_SENT) begin
-          o_wake[e] = 1'b1;
+          wake[e] = 1'b1;
         end
       end
     end
@@ -375,34 +472,49 @@ module crl_wbb
         state_r[e] <= WBB_FREE;
         older_r[e] <= '0;
       end
-      blocked_r <= '0;
+      blocked_r     <= '0;
+      o_wake        <= '0;
+      o_freed       <= '0;
+      block_check_r <= 1'b0;
+      cancel_r      <= 1'b0;
     end else begin
       for (int e = 0; e < WBB_ENTRIES; e++) begin
         state_r[e] <= state_nxt[e];
         older_r[e] <= older_nxt[e];
       end
-      blocked_r <= blocked_nxt;
+      blocked_r     <= blocked_nxt;
+      o_wake        <= wake;
+      o_freed       <= freed;
+      block_check_r <= alloc_fire;
+      cancel_r      <= cmd_cancel;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (alloc_fire) begin
+      block_entry_r <= alloc_entry;
+    end
+    if (cmd_cancel) begin
+      cancel_entry_r <= i_cmd.action_entry;
     end
   end
 
   // Entry payload
+  // The strobes follow the RAM write, one cycle after its command. A reserved entry keeps
+  // old strobes until its victim arrives, which sets them all.
   always_ff @(posedge i_clk) begin
     if (alloc_fire) begin
       line_r[alloc_entry] <= alloc_line;
       part_r[alloc_entry] <= alloc_part;
-      strb_r[alloc_entry] <= cmd_alloc ? (i_cmd.alloc_data ? i_cmd.wdata.strb : '0) : i_wt.wdata.strb;
     end
-    if (cmd_merge) begin
-      strb_r[i_cmd.action_entry] <= strb_r[i_cmd.action_entry] | i_cmd.wdata.strb;
-    end
-    if (victim_write) begin
-      strb_r[i_victim.entry] <= '1;
+    if (ram_wr_en_r) begin
+      strb_r[ram_wr_addr_r] <= ram_wr_strb | (strb_r[ram_wr_addr_r] & {STRB_W{ram_wr_merge_r}});
     end
   end
 
   // Read hits
-  // The RAM is read in the command cycle, so a later merge or reuse of the entry cannot change the
-  // bytes returned.
+  // The RAM is read in the cycle after the command, before any later merge can reach it, and the
+  // entry is kept from reuse in that cycle, so the bytes returned are those of the command cycle.
   logic read_push;
   logic read_pop;
 
@@ -411,17 +523,19 @@ module crl_wbb
 
   // Space is judged on every read already accepted, so an accepted read always finds a queue entry
   assign read_full_nxt = (read_count_r + READ_COUNT_W'(read_push) - READ_COUNT_W'(read_pop)
-      + READ_COUNT_W'(cmd_read)) >= READ_COUNT_W'(READ_QUEUE_DEPTH);
+      + READ_COUNT_W'(read_cmd_r) + READ_COUNT_W'(cmd_read)) >= READ_COUNT_W'(READ_QUEUE_DEPTH);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      read_cmd_r     <= 1'b0;
       read_pending_r <= 1'b0;
       read_count_r   <= '0;
       read_head_r    <= '0;
       read_tail_r    <= '0;
       read_full_r    <= 1'b0;
     end else begin
-      read_pending_r <= cmd_read;
+      read_cmd_r     <= cmd_read;
+      read_pending_r <= read_cmd_r;
       if (read_push) begin
         read_tail_r <= read_tail_r + 1'b1;
       end
@@ -434,7 +548,9 @@ module crl_wbb
   end
 
   always_ff @(posedge i_clk) begin
-    read_tracker_r <= i_cmd.tracker;
+    read_entry_r       <= i_cmd.action_entry;
+    read_cmd_tracker_r <= i_cmd.tracker;
+    read_tracker_r     <= read_cmd_tracker_r;
     if (read_push) begin
       read_queue_r[read_tail_r].tracker <= read_tracker_r;
       read_queue_r[read_tail_r].error   <= 1'b0;
@@ -530,6 +646,13 @@ module crl_wbb
       cmd_read |-> state_r[i_cmd.action_entry] inside {WBB_DATA, WBB_SENT});
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       read_push |-> read_count_r < READ_COUNT_W'(READ_QUEUE_DEPTH) || read_pop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_cmd_r |-> state_r[read_entry_r] != WBB_RESERVED && !cmd_touches[read_entry_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_cmd_r |-> !(ram_wr_en_r && ram_wr_addr_r == read_entry_r));
+  // The strobes of an entry lag its RAM write by one cycle, which no read hit can see
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_read |-> !(ram_wr_en_r && ram_wr_addr_r == i_cmd.action_entry));
 
   // One write per line in flight
   always_comb begin

@@ -1,7 +1,7 @@
 Data banks
 ----------
 
-The data array is split into four banks (``crl_data_banks``, one ``crl_bank`` each). Bank b holds the sets with set[1:0] = b in one one-port RAM of SETS/4 x 16 words of 512 bits. A line sits at word {set[SET_W-1:2], way}, so the full-size bank has 8,192 words and the layout build 1,024. A bank makes one RAM access per cycle, and read data appears in the cycle after the read.
+The data array is split into four banks (``crl_data_banks``, one ``crl_bank`` each). Bank b holds the sets with set[1:0] = b in one one-port RAM of SETS/4 x 16 words of 512 bits. A line sits at word {set[SET_W-1:2], way}, so the full-size bank has 8,192 words and the layout build 1,024. A bank makes one RAM access per cycle, and read data appears in the cycle after the read. The RAM inputs come straight from registers, so a bank decides each access one cycle before it is made.
 
 Requests
 ~~~~~~~~
@@ -20,9 +20,11 @@ The reads of one request share a single RAM read, because they all name the same
 Pipeline
 ~~~~~~~~
 
-A request moves through two stages. In the access stage the queue head reads the RAM, or writes it when it needs no read. In the result stage the RAM data is valid. A partial write is merged and written back in this cycle, and the line is offered to the WBB or the responses. The queue entry is freed when the request leaves the result stage.
+A request moves through three stages. In the issue stage the bank picks what uses the RAM in the next cycle (a partial-write write-back first, then a fill write, then the queue head) and loads the RAM address, enable and write data into registers. In the access stage the RAM is read or written from those registers. In the result stage the RAM data is valid. A partial write is merged in this cycle and its write-back is loaded into the RAM registers, and the line is offered to the WBB or the responses. The queue entry is freed when the request leaves the access stage, so the result stage keeps its own copy of a partial write's bytes and strobes for the merge. The fields that go out with the line (tracker, WBB entry, marker) also travel with the request in stage registers.
 
-Read lines leave through a two-entry result queue. When that queue is empty the line is offered straight from the RAM output, so a hit read costs two bank cycles. If the line is not taken at once it moves into the result queue and waits there, and the bank holds back its next request. The line is written into the free queue entry in every result cycle whether it is taken or not, so the enable of the 512 data bits does not wait for the ready inputs. Only the queue pointers and the flags that record which outputs already took the line depend on ready. The access stage starts a request only when the result queue and the result stage together hold at most one request. This check uses registers only, and with the outputs taken every cycle a bank still starts one request per cycle.
+The RAM registers come in four copies, and each copy drives only the macros of its own quarter of the words. A copy loads only when its quarter is accessed. At full size an address register then drives 16 macros and a data register eight, which matters because synthesis does not buffer the nets to the macro pins. Loading only on its own quarter also keeps synthesis from merging the copies into one register. The read-modify-write of a partial write spans four cycles, from the read decision to the write-back, so a queue head on the same word waits while the partial write is in the access stage. A head on another word goes on.
+
+Read lines leave through a three-entry result queue. When that queue is empty the line is offered straight from the RAM output, so a hit read costs three bank cycles. If the line is not taken at once it moves into the result queue and waits there, and the bank holds back its next request. The line is written into the free queue entry in every result cycle whether it is taken or not, so the enable of the 512 data bits does not wait for the ready inputs. Only the queue pointers and the flags that record which outputs already took the line depend on ready. The issue stage starts a request only when the result queue, the result stage and the access stage together hold at most two requests. This check uses registers only, and with the outputs taken every cycle a bank still starts one request per cycle.
 
 A request leaves the result queue once all of its lines have been taken. Its marker pulses in the next cycle, so a marker is never seen before the lines of the same or of any earlier request.
 
@@ -38,7 +40,7 @@ A request leaves the result queue once all of its lines have been taken. Its mar
      - 1
    * - Partial write, or a write together with a read
      - 2
-     - 2
+     - 2, or 3 when the next request names the same word
    * - Marker only
      - 0
      - 1
@@ -46,7 +48,7 @@ A request leaves the result queue once all of its lines have been taken. Its mar
 Fill writes
 ~~~~~~~~~~~
 
-Each of the four fill slots offers one fill write (set, way, line), and ``o_fill_wr_ready[f]`` is asserted in the cycle the bank writes it. Among the slots that target a bank, the bank picks in round-robin order. A fill write and the queue head compete for the access stage only when the head needs the RAM. On a clash the side that lost the last clash goes first, so neither fills nor requests starve. A fill write never waits for the result queue, but it cannot use the cycle of a partial-write write-back.
+Each of the four fill slots offers one fill write (set, way, line), and ``o_fill_wr_ready[f]`` is asserted in the cycle the bank writes it. Among the slots that target a bank, the bank picks in round-robin order. A fill write and the queue head compete for the issue stage only when the head needs the RAM. On a clash the side that lost the last clash goes first, so neither fills nor requests starve. A fill write never waits for the result queue, but it cannot use the cycle of a partial-write write-back.
 
 A fill slot writes only after the marker of its miss has pulsed. Because the marker follows every request queued to the bank before the allocation, a read hit or write hit on the old line of that way always reaches the RAM before the fill overwrites it. This holds when the victim was clean or invalid too, because every allocating miss queues a marker.
 

@@ -46,7 +46,7 @@ Every status output is built from registers, so it shows every command of earlie
    * - ``o_freed[m]``
      - entry m is released at the end of this cycle (at most one bit per cycle)
 
-Partition p may allocate when it holds fewer entries than ``mshr_reserve[p]``, or when the free entries outnumber the unmet reservations of all partitions. The second test is the usual "free entries outnumber the other partitions' unmet reservations", simplified for a partition that has no unmet reservation of its own. For example, with 48 entries, partition 0 reserving 8 and holding 2, and partition 1 reserving nothing, partition 0 may always allocate, while partition 1 needs more than 6 free entries. The sum of unmet reservations is kept in a register that is updated with each allocation and release, so a change of ``mshr_reserve`` through the registers shows in the permits one cycle late.
+Partition p may allocate when it holds fewer entries than ``mshr_reserve[p]``, or when the free entries outnumber the unmet reservations of all partitions. The second test is the usual "free entries outnumber the other partitions' unmet reservations", simplified for a partition that has no unmet reservation of its own. For example, with 48 entries, partition 0 reserving 8 and holding 2, and partition 1 reserving nothing, partition 0 may always allocate, while partition 1 needs more than 6 free entries. The permits are built from registers only. An allocation or promotion from T3 is stored as it comes and counted in the next cycle, and the permits of that cycle pick the compare that matches the stored event: the partition's count with or without the new entry, and the free entries against the unmet reservations with or without it. Those compares are made one cycle ahead on the counts of the next cycle, so a change of ``mshr_reserve`` through the registers shows in the permits one cycle late. The permits still count every allocation of an earlier cycle.
 
 Memory reads
 ~~~~~~~~~~~~
@@ -113,7 +113,7 @@ The slot stays valid until the invalidate has left T3, so a lookup of the line k
 Timing
 ~~~~~~
 
-The T3 command arrives late in its cycle, so we keep its paths short. Its index is decoded once into one select line per entry, its write data waits in a register before the line buffer, and the occupancy sums only choose between values computed earlier in the cycle. Everything that the hand-over needs (marker done, partition, prefetch flag) is copied into the slot at the beat, so no 48-way mux lies on the path into the occupancy counts. In synthesis at the slow ASAP7 corner, with the command valid 1.2 ns into the cycle, the worst path misses 2.35 ns by 2 ps before layout, and the synthesis estimate with layout buffering leaves 8 ps of slack. That path is the fan-out of the decoded index.
+The T3 command arrives late in its cycle, so the entries take it one cycle later from a register. In that cycle the status shows the waiting command as if it were applied (a new entry valid and open with its line, way and first target, a merged entry with one more target), and the memory read takes its line from the same view, so the tag pipeline and the AR channel see no difference. The free index leaves the waiting entry out at once. The command index is the matched MSHR whenever the op matched one and the free index otherwise, which T3 knows early, so only the command's valid bit and kind are late. Its write data waits in a register before the line buffer, and the strobe mask is updated with the entry one cycle late. A fill beat cannot be taken in the cycle of a merge or the one after, so it always finds the merged targets and strobes in place. Everything that the hand-over needs (marker done, partition, prefetch flag) is copied into the slot at the beat, so no 48-way mux lies on the path into the occupancy counts. The timing results are in Synthesis, Results.
 
 Assertions
 ~~~~~~~~~~

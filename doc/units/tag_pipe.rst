@@ -74,7 +74,7 @@ An internal op ignores the stale mark. The way it invalidates belongs to a fill 
 Victim choice
 ~~~~~~~~~~~~~
 
-The candidate ways of an allocation are the ways its partition may allocate, less the pending-fill ways of the set (ways of valid MSHRs that are not no-allocate, and of valid fill slots). A way is allowed if it is in the partition's way mask, does not hold a line of another partition that is at or below its minimum, and, when the partition is at its maximum, holds a line of its own. The limits are checked in T3 against the occupancy counters, which already hold every older allocation. The MSHR part of the pending mask is taken in T2 and the fill slot part is rechecked in T3, so a fill slot freed in between no longer blocks its way. An MSHR freed in between has moved into a fill slot, so its way stays pending.
+The candidate ways of an allocation are the ways its partition may allocate, less the pending-fill ways of the set (ways of valid MSHRs that are not no-allocate, and of valid fill slots). A way is allowed if it is in the partition's way mask, does not hold a line of another partition that is at or below its minimum, and, when the partition is at its maximum, holds a line of its own. The limits are checked in T3 against the occupancy counters and hold every older allocation. The counters take a T3 change one cycle later from a register, so the limits are compared one cycle ahead for each change that the register can hold (one more line, none, one fewer) and T3 picks the matching result. A change of ``min_lines`` or ``max_lines`` therefore shows one cycle late. The MSHR part of the pending mask is taken in T2 and the fill slot part is rechecked in T3, so a fill slot freed in between no longer blocks its way. An MSHR freed in between has moved into a fill slot, so its way stays pending.
 
 The lowest invalid candidate wins. Otherwise every candidate ages by 3 minus the largest candidate RRPV, and the lowest candidate that then has RRPV 3 wins. Other ways keep their RRPV. For example, with candidate RRPVs 1, 2, 0 and 2 on ways 0 to 3 every candidate ages by 1, the word becomes 2, 3, 1, 3, and way 1 is the victim.
 
@@ -135,7 +135,7 @@ Every prefetch that finishes, whether hit, allocated or dropped, is acknowledged
 Counters and occupancy
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The occupancy counter of a partition is incremented by each of its allocations and decremented for each of its lines that is evicted or invalidated. The statistics event of a finished op counts a hit for a demand read or write that hit the tag array and a miss for every other finished demand op, except a write with no strobe set. Prefetches count in neither. An eviction, and a write-back when the victim was dirty, is counted against the victim's owner.
+The occupancy counter of a partition is incremented by each of its allocations and decremented for each of its lines that is evicted or invalidated, in the cycle after T3. The count that the registers read lags by that cycle. The statistics event of a finished op counts a hit for a demand read or write that hit the tag array and a miss for every other finished demand op, except a write with no strobe set. Prefetches count in neither. An eviction, and a write-back when the victim was dirty, is counted against the victim's owner.
 
 The event has a single partition field. When the victim's owner differs from the requester, we send the eviction four cycles after the hit or miss, in the T3 slot left empty behind the allocation's tag write.
 
