@@ -11,6 +11,9 @@ SYNTH_LINT := $(SYNTH) lint --rules chip --no-latches
 SIM := poppy
 SIM_RUN := $(SIM) sim --timescale 1ns/1ps
 
+# Top module of a simulator run: $(call SIM_TOP,MODULE)
+SIM_TOP = --top $(1)
+
 # cocotb on the simulator goes through cocotb's Icarus VPI library. The simulator exits 1 on
 # a failed assertion but 0 on a failed cocotb test, so a run must check both its exit code
 # and its results file.
