@@ -6,7 +6,8 @@
 module crl_read_tracker
   import crl_pkg::*;
 #(
-    parameter int unsigned LOOKUPS = 3
+    parameter int unsigned LOOKUPS = 3,
+    parameter int unsigned ENTRIES = TRACKERS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -47,15 +48,18 @@ module crl_read_tracker
     input part_t        i_free_part
 );
 
-  localparam int unsigned COUNT_W = TRACKER_W + 1;
+  localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
   localparam int unsigned UNMET_SUM_W = $clog2(PARTS * TRACKER_PART_MIN + 1);
   localparam logic [COUNT_W-1:0] PART_MIN = COUNT_W'(TRACKER_PART_MIN);
-  localparam int unsigned GROUP = 8;
-  localparam int unsigned GROUPS = TRACKERS / GROUP;
+  localparam int unsigned GROUP = (ENTRIES < 8) ? ENTRIES : 8;
+  localparam int unsigned GROUPS = ENTRIES / GROUP;
+  localparam int unsigned COMPARE_W = (COUNT_W > UNMET_SUM_W) ? COUNT_W : UNMET_SUM_W;
+
+  typedef logic [ENTRIES-1:0] entry_mask_t;
 
   // Lowest set bit as a one-hot mask. The group is found first, and the bit within every
   // group in parallel, so the depth grows with log2 of the entry count.
-  function automatic tracker_mask_t lowest_set(input tracker_mask_t mask);
+  function automatic entry_mask_t lowest_set(input entry_mask_t mask);
     logic [GROUPS-1:0] group_any;
     logic [GROUPS-1:0] group_first;
     logic [ GROUP-1:0] member;
@@ -73,7 +77,7 @@ module crl_read_tracker
   endfunction
 
   // Entries strictly above the one-hot bit, in the same two levels
-  function automatic tracker_mask_t above(input tracker_mask_t onehot);
+  function automatic entry_mask_t above(input entry_mask_t onehot);
     logic [GROUPS-1:0] group_hit;
     logic [ GROUP-1:0] member;
     for (int g = 0; g < GROUPS; g++) group_hit[g] = |onehot[g*GROUP+:GROUP];
@@ -86,38 +90,38 @@ module crl_read_tracker
     end
   endfunction
 
-  function automatic tracker_idx_t index_of(input tracker_mask_t onehot);
-    tracker_mask_t column;
+  function automatic tracker_idx_t index_of(input entry_mask_t onehot);
+    entry_mask_t column;
     for (int k = 0; k < TRACKER_W; k++) begin
-      for (int e = 0; e < TRACKERS; e++) column[e] = ((e >> k) & 1) != 0;
+      for (int e = 0; e < ENTRIES; e++) column[e] = ((e >> k) & 1) != 0;
       index_of[k] = |(onehot & column);
     end
   endfunction
 
   // Entry state
-  tracker_mask_t                   valid_r;
-  tracker_mask_t                   head_r;
-  tracker_mask_t                   ready_r;
-  tracker_mask_t                   zero_r;
-  tracker_mask_t                   error_r;
-  tracker_mask_t                   issued_r;
-  tracker_mask_t                   linked_r;
-  tracker_mask_t                   last_r;
-  tracker_mask_t                   rotate_mask_r;
-  axi_id_t                         id_r          [TRACKERS];
-  part_t                           part_r        [TRACKERS];
-  logic          [      LEN_W-1:0] beats_r       [TRACKERS];
-  tracker_idx_t                    next_r        [TRACKERS];
+  entry_mask_t                    valid_r;
+  entry_mask_t                    head_r;
+  entry_mask_t                    ready_r;
+  entry_mask_t                    zero_r;
+  entry_mask_t                    error_r;
+  entry_mask_t                    issued_r;
+  entry_mask_t                    linked_r;
+  entry_mask_t                    last_r;
+  entry_mask_t                    rotate_mask_r;
+  axi_id_t                        id_r          [ENTRIES];
+  part_t                          part_r        [ENTRIES];
+  logic         [      LEN_W-1:0] beats_r       [ENTRIES];
+  tracker_idx_t                   next_r        [ENTRIES];
 
   // Allocation limits
-  logic          [    COUNT_W-1:0] held_r        [   PARTS];
-  logic          [    COUNT_W-1:0] free_count_r;
-  logic          [UNMET_SUM_W-1:0] unmet_sum_r;
-  logic          [      PARTS-1:0] part_ok_r;
+  logic         [    COUNT_W-1:0] held_r        [  PARTS];
+  logic         [    COUNT_W-1:0] free_count_r;
+  logic         [UNMET_SUM_W-1:0] unmet_sum_r;
+  logic         [      PARTS-1:0] part_ok_r;
 
   // Free entry
-  tracker_mask_t                   free_onehot;
-  tracker_mask_t                   alloc_onehot;
+  entry_mask_t                    free_onehot;
+  entry_mask_t                    alloc_onehot;
 
   always_comb begin
     free_onehot  = lowest_set(~valid_r);
@@ -135,16 +139,16 @@ module crl_read_tracker
   end
 
   // Issue pick
-  tracker_mask_t             eligible;
-  tracker_mask_t             eligible_upper;
-  tracker_mask_t             issue_onehot;
-  logic                      issue_fire;
-  logic                      issue_last;
-  logic                      issue_linked;
-  axi_id_t                   issue_id;
-  part_t                     issue_part;
-  logic          [LEN_W-1:0] issue_beats;
-  tracker_idx_t              issue_next;
+  entry_mask_t              eligible;
+  entry_mask_t              eligible_upper;
+  entry_mask_t              issue_onehot;
+  logic                     issue_fire;
+  logic                     issue_last;
+  logic                     issue_linked;
+  axi_id_t                  issue_id;
+  part_t                    issue_part;
+  logic         [LEN_W-1:0] issue_beats;
+  tracker_idx_t             issue_next;
 
   always_comb begin
     eligible       = valid_r & head_r & ready_r & ~issued_r;
@@ -158,7 +162,7 @@ module crl_read_tracker
     issue_part     = '0;
     issue_beats    = '0;
     issue_next     = '0;
-    for (int e = 0; e < TRACKERS; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       issue_id |= issue_onehot[e] ? id_r[e] : '0;
       issue_part |= issue_onehot[e] ? part_r[e] : '0;
       issue_beats |= issue_onehot[e] ? beats_r[e] : '0;
@@ -175,43 +179,43 @@ module crl_read_tracker
   assign o_issue_error = |(issue_onehot & error_r);
 
   // Completions
-  tracker_mask_t data_onehot;
-  tracker_mask_t ack_onehot;
-  tracker_mask_t release_onehot;
-  tracker_mask_t bypass_onehot;
-  tracker_mask_t issued_onehot;
+  entry_mask_t data_onehot;
+  entry_mask_t ack_onehot;
+  entry_mask_t release_onehot;
+  entry_mask_t bypass_onehot;
+  entry_mask_t issued_onehot;
 
   always_comb begin
-    data_onehot    = i_data_valid ? tracker_mask_t'(1) << i_data_tracker : '0;
-    ack_onehot     = i_prefetch_ack_valid ? tracker_mask_t'(1) << i_prefetch_ack : '0;
-    release_onehot = i_free_valid ? tracker_mask_t'(1) << i_free_index : '0;
+    data_onehot    = i_data_valid ? entry_mask_t'(1) << i_data_tracker : '0;
+    ack_onehot     = i_prefetch_ack_valid ? entry_mask_t'(1) << i_prefetch_ack : '0;
+    release_onehot = i_free_valid ? entry_mask_t'(1) << i_free_index : '0;
     bypass_onehot  = i_data_bypass ? data_onehot : '0;
     issued_onehot  = (issue_fire && issue_last) ? issue_onehot : '0;
   end
 
   // Chain tail of the new ID. At most one entry per ID is valid, not issued and not linked.
-  tracker_mask_t tail_hit;
-  logic          alloc_link;
+  entry_mask_t tail_hit;
+  logic        alloc_link;
 
   always_comb begin
-    for (int e = 0; e < TRACKERS; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       tail_hit[e] = valid_r[e] && !issued_r[e] && !linked_r[e] && (id_r[e] == i_alloc.id);
     end
     alloc_link = i_alloc_valid && ((tail_hit & ~issued_onehot & ~bypass_onehot) != '0);
   end
 
   // Head hand-over
-  tracker_mask_t pass_onehot;
-  logic          bypass_linked;
-  tracker_idx_t  bypass_next;
+  entry_mask_t  pass_onehot;
+  logic         bypass_linked;
+  tracker_idx_t bypass_next;
 
   always_comb begin
     bypass_linked = |(data_onehot & linked_r);
     bypass_next   = '0;
-    for (int e = 0; e < TRACKERS; e++) bypass_next |= data_onehot[e] ? next_r[e] : '0;
+    for (int e = 0; e < ENTRIES; e++) bypass_next |= data_onehot[e] ? next_r[e] : '0;
     pass_onehot = '0;
-    if (issue_fire && issue_last && issue_linked) pass_onehot |= tracker_mask_t'(1) << issue_next;
-    if (i_data_bypass && bypass_linked) pass_onehot |= tracker_mask_t'(1) << bypass_next;
+    if (issue_fire && issue_last && issue_linked) pass_onehot |= entry_mask_t'(1) << issue_next;
+    if (i_data_bypass && bypass_linked) pass_onehot |= entry_mask_t'(1) << bypass_next;
   end
 
   // Control state
@@ -249,7 +253,7 @@ module crl_read_tracker
 
   // Entry payload
   always_ff @(posedge i_clk) begin
-    for (int e = 0; e < TRACKERS; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       if (alloc_onehot[e]) begin
         id_r[e]    <= i_alloc.id;
         part_r[e]  <= i_alloc.part;
@@ -286,7 +290,7 @@ module crl_read_tracker
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_count_r <= COUNT_W'(TRACKERS);
+      free_count_r <= COUNT_W'(ENTRIES);
       unmet_sum_r  <= UNMET_SUM_W'(PARTS * TRACKER_PART_MIN);
       part_ok_r    <= '1;
       for (int p = 0; p < PARTS; p++) held_r[p] <= '0;
@@ -296,7 +300,7 @@ module crl_read_tracker
       for (int p = 0; p < PARTS; p++) begin
         held_r[p] <= held_nxt[p];
         part_ok_r[p] <= (free_count_nxt != '0) &&
-            ((held_nxt[p] < PART_MIN) || (free_count_nxt > COUNT_W'(unmet_sum_nxt)));
+            ((held_nxt[p] < PART_MIN) || (COMPARE_W'(free_count_nxt) > COMPARE_W'(unmet_sum_nxt)));
       end
     end
   end
@@ -307,7 +311,7 @@ module crl_read_tracker
 `ifndef SYNTHESIS
   // Allocation order per entry, kept for the order check only
   logic         [           31:0] alloc_count_r;
-  logic         [           31:0] alloc_seq_r          [TRACKERS];
+  logic         [           31:0] alloc_seq_r          [ENTRIES];
   logic                           issue_older_pending;
   logic                           bypass_older_pending;
   tracker_idx_t                   issue_index;
@@ -325,7 +329,7 @@ module crl_read_tracker
   always_comb begin
     issue_older_pending  = 1'b0;
     bypass_older_pending = 1'b0;
-    for (int e = 0; e < TRACKERS; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       if (valid_r[e] && !issued_r[e] && (id_r[e] == id_r[issue_index]) &&
           (alloc_seq_r[e] < alloc_seq_r[issue_index])) begin
         issue_older_pending = 1'b1;
@@ -345,7 +349,7 @@ module crl_read_tracker
     end
     for (int p = 0; p < PARTS; p++) begin
       part_ok_check[p] = (free_count_r != '0) &&
-          ((held_r[p] < PART_MIN) || (free_count_r > COUNT_W'(unmet_sum_check)));
+          ((held_r[p] < PART_MIN) || (COMPARE_W'(free_count_r) > COMPARE_W'(unmet_sum_check)));
     end
   end
 
@@ -381,7 +385,7 @@ module crl_read_tracker
       i_free_valid |-> valid_r[i_free_index] && issued_r[i_free_index]);
   a_free_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      free_count_r == COUNT_W'(TRACKERS - $countones(
+      free_count_r == COUNT_W'(ENTRIES - $countones(
       valid_r
   )));
   a_issue_in_id_order :
