@@ -1,0 +1,265 @@
+#!/usr/bin/env python3
+"""Run every mutant of the table against its test, on a copy of the RTL."""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+
+# Unit testbenches: the variable that names their build folder, and their build target
+UNIT_BENCH_DEFAULT = ("BUILD_DIR", "build")
+UNIT_BENCHES = {
+    "ingress": ("BUILD", "{build}/Vcrl_ingress_tb"),
+}
+
+TIMED_OUT = 124
+
+
+class Outcome:
+    def __init__(self, result, cause=""):
+        self.result = result
+        self.cause = cause
+
+
+def read_rows(path):
+    rows = []
+    for line in path.read_text().splitlines():
+        if not line or line.startswith("#") or line.startswith("id\t"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != 9:
+            raise SystemExit(f"{path}: row with {len(fields)} fields: {line[:60]}")
+        keys = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test"]
+        rows.append(dict(zip(keys, fields)))
+    return rows
+
+
+def read_waivers(path):
+    waivers = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#") and not line.startswith("id\t"):
+                ident, _, reason = line.partition("\t")
+                if not reason.strip():
+                    raise SystemExit(f"{path}: waiver of {ident} has no reason")
+                waivers[ident.strip()] = reason.strip()
+    return waivers
+
+
+def first_line(log, pattern):
+    for line in log.splitlines():
+        if re.search(pattern, line):
+            return line.strip()[:160]
+    return ""
+
+
+def run(command, log_path, timeout, env=None):
+    with log_path.open("a") as log:
+        log.write("$ " + " ".join(command) + "\n")
+        log.flush()
+        try:
+            return subprocess.run(
+                command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout, env=env, cwd=ROOT
+            ).returncode
+        except subprocess.TimeoutExpired:
+            return TIMED_OUT
+
+
+def top_level(test, rtl, work, timeout):
+    """One cocotb test of the top-level testbench on the default build."""
+    module, _, name = test.partition(".")
+    build = work / "build"
+    results = build / "tb" / "default" / module / "results.xml"
+    environment = dict(os.environ, COCOTB_TEST_FILTER=rf"\.{name}$")
+    command = [
+        "make", "--no-print-directory", "-C", str(ROOT / "dv"), f"RTL_DIR={rtl}", f"BUILD={build}",
+        f"RUN_TIMEOUT={timeout}", str(results),
+    ]
+    status = run(command, work / "run.log", timeout + 60, environment)
+    rc_file = results.parent / "sim.rc"
+    sim_log_path = results.parent / "sim.log"
+    sim_log = sim_log_path.read_text(errors="replace") if sim_log_path.exists() else ""
+    code = rc_file.read_text().strip() if rc_file.exists() else str(status)
+    if code == str(TIMED_OUT) or status == TIMED_OUT:
+        return Outcome("timed out", f"no end within {timeout} s")
+
+    # cocotb prints its banner only once the design has elaborated
+    started = results.exists() or re.search(r"cocotb\.(initialize|regression)", sim_log)
+    if not started:
+        return Outcome("not built", first_line(sim_log, r"[Ee]rror") or f"exit status {code}")
+
+    cases = []
+    if results.exists():
+        try:
+            for case in ElementTree.parse(results).getroot().iter("testcase"):
+                failure = case.find("failure")
+                if failure is None:
+                    failure = case.find("error")
+                message = None if failure is None else (failure.get("message") or "failed")
+                cases.append((case.get("name"), message))
+        except ElementTree.ParseError as error:
+            return Outcome("undecided", f"unreadable results ({error})")
+    failed = [(case, message) for case, message in cases if message is not None]
+
+    if failed:
+        case, message = failed[0]
+        text = message.splitlines()[0][:140]
+        if re.search(r"SimFailure|ended prematurely", sim_log) or "ended prematurely" in message:
+            return Outcome("killed", "assertion: " + (first_line(sim_log, r"[Aa]ssert|\$error|\$fatal") or text))
+        if "no progress for" in message or re.search(r"SimTimeoutError|timed out after", sim_log):
+            return Outcome("killed", "watchdog: " + text)
+        if re.search(r"CheckError|AssertionError", sim_log):
+            return Outcome("killed", "check: " + text)
+        return Outcome("undecided", "testbench error: " + text)
+    if code != "0":
+        # The simulator exits non-zero on a failed assertion even when every test passed
+        return Outcome("killed", "assertion: " + (first_line(sim_log, r"[Aa]ssert|\$error") or f"exit {code}"))
+    if not cases:
+        return Outcome("undecided", "no test ran")
+    return Outcome("survived")
+
+
+def unit_bench(test, rtl, work, timeout):
+    """The whole test target of a unit testbench."""
+    bench = test.split("/", 1)[1]
+    if not (ROOT / "dv" / "unit" / bench / "Makefile").exists():
+        return Outcome("undecided", f"unknown testbench {test}")
+    variable, target = UNIT_BENCHES.get(bench, UNIT_BENCH_DEFAULT)
+    build = work / "build"
+    base = ["make", "--no-print-directory", "-C", str(ROOT / "dv" / "unit" / bench), f"RTL_DIR={rtl}",
+            f"{variable}={build}"]
+    log_path = work / "run.log"
+
+    status = run(base + [target.format(build=build)], log_path, timeout)
+    if status == TIMED_OUT:
+        return Outcome("timed out", f"build not done within {timeout} s")
+    if status != 0:
+        return Outcome("not built", first_line(log_path.read_text(errors="replace"), r"%Error|[Ee]rror") or "")
+
+    mark = log_path.stat().st_size
+    status = run(base + ["test"], log_path, timeout)
+    output = log_path.read_text(errors="replace")[mark:]
+    if status == TIMED_OUT:
+        return Outcome("timed out", f"no end within {timeout} s")
+    if status == 0:
+        return Outcome("survived")
+    cause = first_line(output, r"Assertion|%Error|\$fatal|ERROR") or first_line(output, r"FAIL|[Ff]ailed")
+    return Outcome("killed", cause or f"exit {status}")
+
+
+def run_test(test, rtl, work, timeout):
+    if test.startswith("unit/"):
+        return unit_bench(test, rtl, work, timeout)
+    if re.fullmatch(r"test_\w+\.test_\w+", test):
+        return top_level(test, rtl, work, timeout)
+    return Outcome("undecided", f"unknown test {test}")
+
+
+def prepare(work, source):
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(source, work / "rtl")
+    return work / "rtl"
+
+
+def run_mutant(row, out, source, timeout):
+    start = time.monotonic()
+    work = out / row["id"]
+    rtl = prepare(work, source)
+    target = rtl / Path(row["file"]).relative_to("rtl")
+    lines = target.read_text().split("\n")
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1] != row["old"]:
+        return row, Outcome("line gone", f"{row['file']}:{number} no longer holds the old text"), 0.0
+    lines[number - 1] = row["new"]
+    target.write_text("\n".join(lines))
+    outcome = run_test(row["test"], rtl, work, timeout)
+    return row, outcome, time.monotonic() - start
+
+
+def run_baseline(test, out, source, timeout):
+    work = out / ("baseline-" + re.sub(r"\W", "-", test))
+    outcome = run_test(test, prepare(work, source), work, timeout)
+    return test, outcome
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", type=Path, default=ROOT / "dv/mutants/mutants.tsv")
+    parser.add_argument("--waivers", type=Path, default=ROOT / "dv/mutants/waivers.tsv")
+    parser.add_argument("--out", type=Path, default=ROOT / "build/mutants")
+    parser.add_argument("--rtl", type=Path, default=ROOT / "rtl", help="RTL folder that is copied")
+    parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per run")
+    parser.add_argument("--allowed", type=int, default=2, help="survivors allowed without a waiver")
+    parser.add_argument("ids", nargs="*", help="run only these rows")
+    args = parser.parse_args()
+
+    rows = read_rows(args.table)
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    if not rows:
+        print(f"no mutants in {args.table}")
+        return 1
+    waivers = read_waivers(args.waivers)
+    out = args.out.resolve()
+    out.mkdir(parents=True, exist_ok=True)
+
+    # Every named test must pass on the unchanged RTL first, or its kills mean nothing
+    tests = sorted({row["test"] for row in rows})
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        baselines = [pool.submit(run_baseline, test, out, args.rtl.resolve(), args.timeout) for test in tests]
+        mutants = [pool.submit(run_mutant, row, out, args.rtl.resolve(), args.timeout) for row in rows]
+        baseline = dict(future.result() for future in baselines)
+        finished = [future.result() for future in mutants]
+
+    table = [["id", "file", "line", "unit", "class", "operator", "test", "result", "cause", "waiver", "seconds"]]
+    counts = {}
+    unwaived = []
+    for row, outcome, seconds in finished:
+        base = baseline[row["test"]]
+        if outcome.result in ("killed", "survived") and base.result != "survived":
+            outcome = Outcome("undecided", f"test fails without the mutant ({base.result}: {base.cause})")
+        waiver = waivers.get(row["id"], "")
+        if outcome.result in ("survived", "timed out", "undecided") and not waiver:
+            unwaived.append(row["id"])
+        counts[outcome.result] = counts.get(outcome.result, 0) + 1
+        table.append([row["id"], row["file"], row["line"], row["unit"], row["class"], row["operator"],
+                      row["test"], outcome.result, outcome.cause.replace("\t", " "), waiver, f"{seconds:.0f}"])
+
+    results = out / "results.tsv"
+    results.write_text("".join("\t".join(fields) + "\n" for fields in table))
+    for fields in table:
+        print("  ".join(fields[i] for i in (0, 3, 4, 5, 6, 7)) + ("  " + fields[8] if fields[8] else ""))
+    for test in tests:
+        if baseline[test].result != "survived":
+            print(f"baseline {test}: {baseline[test].result} {baseline[test].cause}")
+
+    print(f"{counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived, "
+          f"{counts.get('not built', 0)} not built")
+    others = [f"{counts[name]} {name}" for name in ("line gone", "timed out", "undecided") if counts.get(name)]
+    if others:
+        print(", ".join(others))
+    print(f"results in {results}")
+
+    # Rows that neither died nor left the table count against the allowance
+    if len(unwaived) > args.allowed:
+        print(f"{len(unwaived)} mutants neither killed nor waived ({' '.join(unwaived)}), "
+              f"{args.allowed} allowed")
+        return 1
+    if not counts.get("killed"):
+        print("no mutant was killed")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
