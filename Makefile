@@ -17,7 +17,7 @@ UNIT_BENCHES := $(patsubst %/Makefile,%,$(shell grep -l '^test[[:space:]]*:' dv/
 LINT_TARGETS := $(BUILDS:%=lint-%)
 ELAB_TARGETS := $(BUILDS:%=elab-%)
 
-.PHONY: ci lint elab test model mutants synth synth-small clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: ci lint elab test coverage model mutants synth synth-small clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 ci: lint test elab
 
@@ -46,6 +46,10 @@ test:
 	echo "testbenches: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
+# Line and branch coverage of the top-level suite under Verilator, with the test plan's cover points
+coverage:
+	$(MAKE) -C dv coverage
+
 # Synthesis at the slow corner with the RAM macros. The full slice is timed by make synth,
 # and the layout size by make synth-small.
 SYN_DIR := $(BUILD_DIR)/syn
@@ -62,6 +66,16 @@ synth-small:
 
 model:
 	$(MAKE) -C dv/protocol all
+
+# Formal proofs at small sizes, and the same properties in simulation. Both halves run
+# even when the first fails.
+.PHONY: formal
+
+formal:
+	@status=0; \
+	$(MAKE) -C dv/formal prove || status=1; \
+	$(MAKE) -C dv/formal sim || status=1; \
+	test $$status -eq 0
 
 # One-line RTL faults from dv/mutants/mutants.tsv, each run on its own copy of the RTL
 MUTANT_JOBS ?= 8

@@ -29,10 +29,12 @@ small_CONFIG := crl_default.f 256 16 1 1 1
 
 # The whole suite runs on both shipped builds, and the tests that do not depend on
 # size run again on the small build, where MSHRs and WBB slots run out sooner.
-SUITE := test_smoke test_serial test_errors test_reset test_review test_random test_perf
-default_MODULES := $(SUITE)
-lean_MODULES := $(SUITE)
-small_MODULES := test_random test_review test_serial
+SUITE := test_smoke test_serial test_errors test_reset test_review test_random test_perf test_partitions test_protocol \
+	test_predictor test_feedback test_join
+COVERAGE_TESTS := test_coverage_regs test_coverage_corners
+default_MODULES := $(SUITE) $(COVERAGE_TESTS)
+lean_MODULES := $(SUITE) $(COVERAGE_TESTS)
+small_MODULES := test_random test_review test_serial test_partitions test_protocol
 
 config = $(word $(2),$($(1)_CONFIG))
 
@@ -45,7 +47,7 @@ sim_env = COCOTB_TOPLEVEL=crl_tb_top COCOTB_TEST_MODULES=$(2) COCOTB_RANDOM_SEED
 SIM_RUNS := $(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(BUILD)/tb/$(b)/$(m)/results.xml))
 VL_RUNS := $(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(BUILD)/tb-verilator/$(b)/$(m)/results.xml))
 
-.PHONY: test test-verilator runs verilator-runs
+.PHONY: test test-verilator runs verilator-runs coverage
 
 test:
 	@rm -f $(SIM_RUNS)
@@ -75,6 +77,16 @@ $(BUILD)/tb/$(1)/$(2)/results.xml:
 endef
 $(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(eval $(call sim_run,$(b),$(m)))))
 
+# The isolation target streams four slice capacities, so it runs alone on the small build.
+ISOLATION_RUN := $(BUILD)/tb/small/test_isolation/results.xml
+$(eval $(call sim_run,small,test_isolation))
+
+.PHONY: isolation
+isolation:
+	@rm -f $(ISOLATION_RUN)
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(ISOLATION_RUN) RUN_TIMEOUT=1800
+	@$(PYTHON) $(TESTS_DIR)/summary.py --known $(TESTS_DIR)/known_failures.txt --results $(BUILD)/results-isolation.txt --title isolation $(ISOLATION_RUN)
+
 # Verilator, one model per build, run once per test module
 COCOTB_LIB_DIR := $(shell $(PYTHON) -m cocotb_tools.config --lib-dir)
 COCOTB_SHARE := $(shell $(PYTHON) -m cocotb_tools.config --share)
@@ -84,7 +96,7 @@ VL_FLAGS := --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps --a
 	--coverage-line --coverage-user --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
 
 define verilator_build
-$(BUILD)/tb-verilator/$(1)/obj/Vtop:
+$(BUILD)/tb-verilator/$(1)/obj/Vtop: $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.f) $(TB_TOP)
 	@mkdir -p $$(@D)
 	@echo "verilate $(1)"
 	@cd $(RTL_DIR) && $(VERILATOR) -cc --exe -Mdir $$(@D) --top-module crl_tb_top $(VL_FLAGS) \
@@ -108,3 +120,16 @@ $(BUILD)/tb-verilator/$(1)/$(2)/results.xml: $(BUILD)/tb-verilator/$(1)/obj/Vtop
 		+verilator+coverage+file+$$(@D)/coverage.dat > sim.log 2>&1; echo $$$$? > sim.rc
 endef
 $(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(eval $(call verilator_run,$(b),$(m)))))
+
+# Line and branch coverage of the Verilator runs, merged over every build, and the test plan's
+# cover points. A failing run fails coverage too, unless it is a known failure.
+COVERAGE_DIR ?= $(BUILD)/coverage
+COVERAGE_EXCLUSIONS ?= $(ROOT)/dv/coverage/exclusions.txt
+
+coverage:
+	@rm -f $(VL_RUNS:results.xml=coverage.dat) $(VL_RUNS:results.xml=coverage.yml)
+	@status=0; \
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) test-verilator || status=1; \
+	$(PYTHON) $(ROOT)/dv/coverage/coverage.py --rtl $(RTL_DIR) --exclusions $(COVERAGE_EXCLUSIONS) \
+		--out $(COVERAGE_DIR) $(dir $(VL_RUNS)) || status=1; \
+	test $$status -eq 0

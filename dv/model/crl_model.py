@@ -9,6 +9,7 @@ WAYS = 16
 PARTS = 16
 RRPV_MAX = 3
 RRPV_INSERT = 2
+RRPV_DISTANT = 3
 PREFETCH_MSHR_MAX = 12
 FULL_STRB = (1 << LINE_BYTES) - 1
 ZERO_LINE = bytes(LINE_BYTES)
@@ -27,6 +28,15 @@ REG_ERROR_ADDR_HI = 0x028
 REG_PART_CONFIG = 0x200
 REG_PART_COUNTERS = 0x400
 REG_PART_STRIDE = 0x20
+REG_FB_INTERVAL = 0x600
+REG_FB_ACCURACY_LOW = 0x604
+REG_FB_ACCURACY_HIGH = 0x608
+REG_FB_LATE_HIGH = 0x60C
+REG_FB_POLLUTION_HIGH = 0x610
+REG_FB_MIN_LEVEL = 0x614
+REG_FB_LEVEL = 0x640
+REG_FB_COUNTS = 0x700
+REG_FB_COUNT_STRIDE = 0x10
 
 ID_VALUE = 0x4352_4C4C
 VERSION_VALUE = 0x0001_0000
@@ -34,6 +44,26 @@ ERROR_WRITE = 1 << 0
 ERROR_FILL = 1 << 1
 
 COUNTER_NAMES = ("hits", "misses", "evictions", "writebacks")
+
+CORES = 16
+PREDICTOR_FOLD_BITS = 10
+PREDICTOR_COUNTERS = PARTS << PREDICTOR_FOLD_BITS
+PREDICTOR_MAX = 7
+LEVEL_MAX = 7
+FEEDBACK_COUNT_MAX = 0xFFFF
+FEEDBACK_EVALUATION_CYCLES = 20
+FEEDBACK_STROBE_DELAY = 21
+FEEDBACK_NAMES = ("fills", "used", "late", "pollution")
+
+# Feedback settings: offset, name, width and reset value
+FEEDBACK_SETTINGS = (
+    (REG_FB_INTERVAL, "interval", 32, 0),
+    (REG_FB_ACCURACY_LOW, "accuracy_low", 7, 25),
+    (REG_FB_ACCURACY_HIGH, "accuracy_high", 7, 75),
+    (REG_FB_LATE_HIGH, "late_high", 7, 10),
+    (REG_FB_POLLUTION_HIGH, "pollution_high", 7, 10),
+    (REG_FB_MIN_LEVEL, "min_level", 3, 0),
+)
 
 
 class RegisterError(Exception):
@@ -87,6 +117,23 @@ def masked(data, strb):
     return merge(ZERO_LINE, data, strb)
 
 
+def predictor_index(part, signature):
+    fold = (signature & 0x3FF) ^ ((signature >> PREDICTOR_FOLD_BITS) & 0xF)
+    return (part & 0xF) << PREDICTOR_FOLD_BITS | fold
+
+
+def filter_hashes(line_addr):
+    """Bloom filter bits A and B of a line-aligned byte address."""
+    line = (line_addr & ADDR_MASK) >> OFFSET_BITS
+    first = 0
+    for low in range(0, 42, 8):
+        first ^= (line >> low) & 0xFF
+    wide = 0
+    for low in range(0, 42, 9):
+        wide ^= (line >> low) & 0x1FF
+    return first, (wide & 0xFF) ^ (wide >> 8)
+
+
 @dataclass
 class Outcome:
     kind: str
@@ -112,6 +159,16 @@ class Way:
 
 
 @dataclass
+class Mshr:
+    line: int
+    set_index: int
+    way: int
+    core: int
+    prefetch: bool
+    read_target: bool
+
+
+@dataclass
 class PartitionConfig:
     way_mask: int = (1 << WAYS) - 1
     min_lines: int = 0
@@ -120,20 +177,121 @@ class PartitionConfig:
     weight: int = 1
 
 
+class Feedback:
+    """Per-core prefetch counts, Bloom filters and levels.
+
+    The model has no clock, so the test calls end_interval() for every interval
+    end it sees on the sideband and keeps its traffic clear of the boundaries.
+    """
+
+    def __init__(self, enabled):
+        self.enabled = enabled
+        self.reset()
+
+    def reset(self):
+        self.settings = {name: value for _, name, _, value in FEEDBACK_SETTINGS}
+        self.working = [dict.fromkeys(FEEDBACK_NAMES, 0) for _ in range(CORES)]
+        self.copied = [dict.fromkeys(FEEDBACK_NAMES, 0) for _ in range(CORES)]
+        self.filters = [0] * CORES
+        self.levels = [LEVEL_MAX] * CORES
+        self.rules = [None] * CORES
+        self.evaluations = 0
+
+    @property
+    def running(self):
+        return self.enabled and self.settings["interval"] != 0
+
+    def count(self, name, core):
+        if self.running:
+            counts = self.working[core]
+            counts[name] = min(counts[name] + 1, FEEDBACK_COUNT_MAX)
+
+    def record_eviction(self, core, line):
+        if self.running:
+            for bit in filter_hashes(line):
+                self.filters[core] |= 1 << bit
+
+    def polluted(self, core, line):
+        if not self.running:
+            return False
+        return all((self.filters[core] >> bit) & 1 for bit in filter_hashes(line))
+
+    def end_interval(self):
+        """Copy the counts, clear the working state and return the new levels."""
+        if not self.running:
+            raise RuntimeError("no interval runs while feedback is off or FB_INTERVAL is zero")
+        self.copied = self.working
+        self.working = [dict.fromkeys(FEEDBACK_NAMES, 0) for _ in range(CORES)]
+        self.filters = [0] * CORES
+        decisions = [self.decide(core) for core in range(CORES)]
+        self.rules = [rule for rule, _ in decisions]
+        self.levels = [level for _, level in decisions]
+        self.evaluations += 1
+        return list(self.levels)
+
+    def decide(self, core):
+        """The rule that applies to a core's copied counts, and its new level."""
+        counts = self.copied[core]
+        fills, used, late, pollution = (counts[name] for name in FEEDBACK_NAMES)
+        level = self.levels[core]
+        settings = self.settings
+        floor = settings["min_level"]
+        if fills == 0:
+            return "no fills", level
+        if used * 100 < fills * settings["accuracy_low"]:
+            return "low accuracy", floor
+        if used * 100 >= fills * settings["accuracy_high"] and late * 100 >= used * settings["late_high"]:
+            return "step up", min(level + 1, LEVEL_MAX)
+        if pollution * 100 >= fills * settings["pollution_high"]:
+            return "step down", level - 1 if level > floor else level
+        return "hold", level
+
+    def level_bits(self):
+        levels = self.levels if self.enabled else [LEVEL_MAX] * CORES
+        return sum(level << (3 * core) for core, level in enumerate(levels))
+
+    def read_reg(self, offset):
+        for setting_offset, name, _, _ in FEEDBACK_SETTINGS:
+            if offset == setting_offset:
+                return self.settings[name]
+        if REG_FB_LEVEL <= offset < REG_FB_LEVEL + 4 * CORES:
+            return self.levels[(offset - REG_FB_LEVEL) // 4] if self.enabled else LEVEL_MAX
+        if REG_FB_COUNTS <= offset < REG_FB_COUNTS + REG_FB_COUNT_STRIDE * CORES:
+            core, field_offset = divmod(offset - REG_FB_COUNTS, REG_FB_COUNT_STRIDE)
+            return self.copied[core][FEEDBACK_NAMES[field_offset // 4]] if self.enabled else 0
+        raise RegisterError(f"reserved register 0x{offset:03x}")
+
+    def write_reg(self, offset, value):
+        for setting_offset, name, width, _ in FEEDBACK_SETTINGS:
+            if offset == setting_offset:
+                self.settings[name] = value & ((1 << width) - 1)
+                # Stopping discards the interval in progress, and a later start begins a new one.
+                if name == "interval" and not self.settings[name]:
+                    self.working = [dict.fromkeys(FEEDBACK_NAMES, 0) for _ in range(CORES)]
+                    self.filters = [0] * CORES
+                return
+        self.read_reg(offset)
+        raise RegisterError(f"write to read-only register 0x{offset:03x}")
+
+
 class SliceModel:
     """Line addresses are line-aligned byte addresses (addr[5:0] = 0)."""
 
-    def __init__(self, sets=2048, mshrs=48, predictor=True, join=True, feedback=True):
+    def __init__(self, sets=2048, mshrs=48, predictor=True, join=True, feedback=True,
+                 predictor_active=None):
         if sets < 4 or sets & (sets - 1):
             raise ValueError("sets must be a power of two of at least 4")
         self.sets = sets
         self.set_bits = sets.bit_length() - 1
         self.mshrs = mshrs
         self.predictor = predictor
+        # The build parameter shows in BUILD, and a release may still insert at RRPV 2
+        self.predictor_active = predictor if predictor_active is None else predictor_active
         self.join = join
         self.feedback = feedback
         self.memory = {}
         self.failing_fills = set()
+        self.feedback_unit = Feedback(feedback)
         self.reset()
 
     # reset and memory
@@ -157,6 +315,10 @@ class SliceModel:
         self.irq_enable = 0
         self.error_status = 0
         self.error_addr = 0
+        self.predictor_counters = [0] * PREDICTOR_COUNTERS
+        self.held = set()
+        self.in_flight = {}
+        self.feedback_unit.reset()
 
     def preload(self, addr, data):
         self.memory[line_of(addr)] = bytes(data)
@@ -172,6 +334,36 @@ class SliceModel:
 
     def write_error(self, line_addr):
         self._record_error(ERROR_WRITE, line_of(line_addr))
+
+    # fills held by the test
+
+    def hold_fill(self, line_addr):
+        """Keep the next miss of this line in its MSHR until release_fill().
+
+        Requests made meanwhile merge into it, as they do in the slice while the
+        memory read is outstanding.
+        """
+        self.held.add(line_of(line_addr))
+
+    def release_fill(self, line_addr):
+        line = line_of(line_addr)
+        self.held.discard(line)
+        self.in_flight.pop(line, None)
+
+    def _track_miss(self, line, set_index, way, request, read_target):
+        if line in self.held:
+            self.in_flight[line] = Mshr(line, set_index, way, request.core, request.prefetch, read_target)
+
+    def _merge(self, mshr, request, write):
+        if mshr.read_target and write:
+            raise RuntimeError(f"a write to {mshr.line:#x} waits for the fill of its read, decide it after release_fill")
+        self.count[request.part]["misses"] += 1
+        if mshr.prefetch:
+            mshr.prefetch = False
+            self.feedback_unit.count("late", mshr.core)
+        if write and mshr.way is not None:
+            self.tags[mshr.set_index][mshr.way].dirty = True
+        mshr.read_target = mshr.read_target or not write
 
     # data view
 
@@ -195,6 +387,13 @@ class SliceModel:
         if length:
             return Outcome("error", data=ZERO_LINE, resp="SLVERR")
 
+        mshr = self.in_flight.get(line)
+        if mshr is not None:
+            if request.prefetch:
+                return Outcome("dropped", data=ZERO_LINE)
+            self._merge(mshr, request, write=False)
+            return Outcome("miss", data=self.image(line), way=mshr.way)
+
         set_index, way = self._lookup(line)
         if way is not None:
             if request.prefetch:
@@ -212,9 +411,12 @@ class SliceModel:
 
         if not request.prefetch:
             self.count[request.part]["misses"] += 1
+            if self.feedback_unit.polluted(request.core, line):
+                self.feedback_unit.count("pollution", request.core)
         error = self._take_fill_error(line)
 
         if not candidates:
+            self._track_miss(line, set_index, None, request, read_target=True)
             if error:
                 return Outcome("noalloc", data=ZERO_LINE, mem_reads=[line], resp="SLVERR")
             return Outcome("noalloc", data=self.image(line), mem_reads=[line])
@@ -222,6 +424,11 @@ class SliceModel:
         outcome = Outcome("miss", mem_reads=[line])
         way = self._allocate(set_index, candidates, line, owner, request, outcome)
         self.tags[set_index][way].prefetched = request.prefetch
+        if request.prefetch:
+            self.feedback_unit.count("fills", request.core)
+            if outcome.victim is not None:
+                self.feedback_unit.record_eviction(request.core, outcome.victim)
+        self._track_miss(line, set_index, way, request, read_target=not request.prefetch)
         if error:
             self._invalidate(set_index, way)
         if request.prefetch:
@@ -241,6 +448,12 @@ class SliceModel:
             return Outcome("error", resp="SLVERR")
         if not strb:
             return Outcome("ignored")
+
+        mshr = self.in_flight.get(line)
+        if mshr is not None:
+            self._merge(mshr, request, write=True)
+            self.apply_write(addr, data, strb, user)
+            return Outcome("miss", way=mshr.way)
 
         set_index, way = self._lookup(line)
         if way is not None:
@@ -262,10 +475,14 @@ class SliceModel:
         if not full and not self._may_take_mshr(owner):
             raise RuntimeError(f"partition {owner} can never take an MSHR, check MSHR_RESERVE")
 
+        if not full and self.feedback_unit.polluted(request.core, line):
+            self.feedback_unit.count("pollution", request.core)
         outcome = Outcome("miss", mem_reads=[] if full else [line])
         way = self._allocate(set_index, candidates, line, owner, request, outcome)
         self.tags[set_index][way].dirty = True
         self.apply_write(addr, data, strb, user)
+        if not full:
+            self._track_miss(line, set_index, way, request, read_target=False)
         if not full and self._take_fill_error(line):
             self._invalidate(set_index, way)
             self._write_memory(line, masked(data, strb), strb, outcome)
@@ -283,7 +500,25 @@ class SliceModel:
             return None
         entry = self.tags[set_index][way]
         return {"way": way, "rrpv": entry.rrpv, "dirty": entry.dirty, "owner": entry.owner,
-                "reuse": entry.reuse, "prefetched": entry.prefetched}
+                "reuse": entry.reuse, "prefetched": entry.prefetched, "core": entry.core,
+                "signature": entry.signature}
+
+    def predictor_counter(self, part, signature):
+        return self.predictor_counters[predictor_index(part, signature)]
+
+    def end_interval(self):
+        """Apply a feedback interval end and return every core's new level."""
+        return self.feedback_unit.end_interval()
+
+    def feedback_counts(self, core):
+        """Counts of the last complete interval, as the core's registers show them."""
+        return {name: self.feedback_unit.read_reg(REG_FB_COUNTS + REG_FB_COUNT_STRIDE * core + 4 * index)
+                for index, name in enumerate(FEEDBACK_NAMES)}
+
+    @property
+    def throttle_levels(self):
+        """Levels as driven on the sideband, three bits per core."""
+        return self.feedback_unit.level_bits()
 
     def set_rrpvs(self, addr):
         """RRPV of every valid way of the set of addr, None for invalid ways."""
@@ -319,6 +554,9 @@ class SliceModel:
         if offset == REG_ERROR_ADDR_HI:
             return self.error_addr >> 32
 
+        if REG_FB_INTERVAL <= offset < REG_FB_COUNTS + REG_FB_COUNT_STRIDE * CORES:
+            return self.feedback_unit.read_reg(offset)
+
         part, field_offset, block = self._partition_register(offset)
         if block == REG_PART_CONFIG:
             config = self.parts[part]
@@ -352,6 +590,11 @@ class SliceModel:
                 self.irq_enable = value & 0x3
             return
 
+        if REG_FB_INTERVAL <= offset < REG_FB_COUNTS + REG_FB_COUNT_STRIDE * CORES:
+            value = self._lanes(self.feedback_unit.read_reg(offset), value, strb)
+            self.feedback_unit.write_reg(offset, value)
+            return
+
         part, field_offset, block = self._partition_register(offset)
         if block != REG_PART_CONFIG:
             raise RegisterError(f"write to read-only counter 0x{offset:03x}")
@@ -379,10 +622,26 @@ class SliceModel:
 
     def _demand_hit(self, set_index, way, request):
         entry = self.tags[set_index][way]
+        if not entry.reuse:
+            self._train(entry, increment=True)
+        if entry.prefetched:
+            self.feedback_unit.count("used", entry.core)
         entry.rrpv = 0
         entry.reuse = True
         entry.prefetched = False
         self.count[request.part]["hits"] += 1
+
+    def _train(self, entry, increment):
+        if not self.predictor_active:
+            return
+        index = predictor_index(entry.owner, entry.signature)
+        step = 1 if increment else -1
+        self.predictor_counters[index] = min(max(self.predictor_counters[index] + step, 0), PREDICTOR_MAX)
+
+    def _insertion_rrpv(self, owner, signature):
+        if self.predictor_active and self.predictor_counters[predictor_index(owner, signature)] == 0:
+            return RRPV_DISTANT
+        return RRPV_INSERT
 
     def _join_active(self):
         return self.join and self.join_enable
@@ -402,8 +661,10 @@ class SliceModel:
         join_ways = self.parts[self.join_part].way_mask if self._join_active() else 0
         at_max = self.occupancy[owner] >= config.max_lines
         result = []
+        pending = {mshr.way for mshr in self.in_flight.values()
+                   if mshr.set_index == set_index and mshr.way is not None}
         for index, way in enumerate(self.tags[set_index]):
-            if not (config.way_mask >> index) & 1:
+            if not (config.way_mask >> index) & 1 or index in pending:
                 continue
             if not join_build and (join_ways >> index) & 1:
                 continue
@@ -437,10 +698,15 @@ class SliceModel:
         return next(index for index in candidates if ways[index].rrpv == RRPV_MAX)
 
     def _allocate(self, set_index, candidates, line, owner, request, outcome):
+        # The slice reads the counter at T0 and trains at T3, so the victim's own
+        # decrement is not seen by this insertion.
+        rrpv = self._insertion_rrpv(owner, request.signature)
         way = self._choose_victim(set_index, candidates)
         entry = self.tags[set_index][way]
 
         if entry.valid:
+            if not entry.reuse:
+                self._train(entry, increment=False)
             outcome.victim = entry.line
             self.count[entry.owner]["evictions"] += 1
             self.occupancy[entry.owner] -= 1
@@ -449,7 +715,7 @@ class SliceModel:
                 self._write_memory(entry.line, self.image(entry.line), FULL_STRB, outcome)
 
         self.tags[set_index][way] = Way(valid=True, line=line, owner=owner, core=request.core,
-                                        signature=request.signature, rrpv=RRPV_INSERT)
+                                        signature=request.signature, rrpv=rrpv)
         self.occupancy[owner] += 1
         outcome.way = way
         return way

@@ -2,7 +2,8 @@
 
 import pytest
 
-from .crl_model import FULL_STRB, ZERO_LINE, SliceModel, make_user
+from .crl_model import (FULL_STRB, ZERO_LINE, RegisterError, SliceModel, filter_hashes, make_user,
+                        predictor_index)
 
 SETS = 256
 
@@ -173,3 +174,317 @@ def test_registers(model):
     assert model.read_reg(0x200 + 0x08) == 4096
     model.write_reg(0x200, 0x1234, strb=0x1)
     assert model.read_reg(0x200) == 0xFF34
+
+
+# Insertion predictor
+
+SIGNATURE = 0x155
+
+
+@pytest.fixture
+def predicted():
+    return SliceModel(sets=SETS, mshrs=16, predictor=True, join=False, feedback=False)
+
+
+def test_predictor_index_fold():
+    assert predictor_index(0, 0x0155) == 0x155
+    assert predictor_index(2, 0x3C05) == (2 << 10) | 0x00A
+    assert predictor_index(15, 0x3FFF) == (15 << 10) | 0x3F0
+
+
+def test_untrained_signature_inserts_distant(predicted):
+    user = make_user(signature=SIGNATURE)
+    fill_set(predicted, user)
+    assert predicted.set_rrpvs(0) == [3] * 16
+
+    # Every newcomer is distant again, so a scan keeps replacing way 0.
+    for index in range(16, 20):
+        outcome = predicted.serial_read(line(index), user)
+        assert (outcome.way, outcome.victim) == (0, line(index - 1 if index > 16 else 0))
+    assert predicted.set_rrpvs(0) == [3] * 16
+    assert predicted.predictor_counter(0, SIGNATURE) == 0
+
+
+def test_first_demand_hit_trains(predicted):
+    user = make_user(signature=SIGNATURE)
+    fill_set(predicted, user)
+    assert predicted.serial_read(line(3), user).kind == "hit"
+    assert predicted.serial_read(line(3), user).kind == "hit"
+    assert predicted.predictor_counter(0, SIGNATURE) == 1
+
+    # The insertion reads 1 before the unreused victim in way 0 takes it back to 0.
+    outcome = predicted.serial_read(line(16), user)
+    assert (outcome.way, outcome.victim) == (0, line(0))
+    assert predicted.predictor_counter(0, SIGNATURE) == 0
+    assert predicted.set_rrpvs(0) == [2, 3, 3, 0] + [3] * 12
+
+    outcome = predicted.serial_read(line(17), user)
+    assert (outcome.way, outcome.victim) == (1, line(1))
+    assert predicted.set_rrpvs(0) == [2, 3, 3, 0] + [3] * 12
+
+
+def test_write_hit_trains_and_prefetch_hit_does_not(predicted):
+    user = make_user(signature=SIGNATURE)
+    predicted.serial_read(line(0), user)
+    predicted.serial_read(line(0), make_user(signature=SIGNATURE, prefetch=True))
+    assert predicted.predictor_counter(0, SIGNATURE) == 0
+    predicted.serial_write(line(0), bytes(64), 0x1, user)
+    assert predicted.predictor_counter(0, SIGNATURE) == 1
+    assert predicted.line_state(line(0))["reuse"]
+
+
+def test_counters_saturate(predicted):
+    user = make_user(signature=SIGNATURE)
+    for index in range(9):
+        predicted.serial_read(line(index), user)
+        predicted.serial_read(line(index), user)
+    assert predicted.predictor_counter(0, SIGNATURE) == 7
+
+    # Lines reused before eviction leave the counter alone.
+    fill_set(predicted, make_user(signature=0x2AA), count=0)
+    for index in range(9, 25):
+        predicted.serial_read(line(index), make_user(signature=0x2AA))
+    assert predicted.predictor_counter(0, SIGNATURE) == 7
+    assert predicted.predictor_counter(0, 0x2AA) == 0
+
+
+def test_partitions_do_not_cross_train(predicted):
+    trained = make_user(part=1, signature=SIGNATURE)
+    for index in range(4):
+        predicted.serial_read(line(index, 1), trained)
+        predicted.serial_read(line(index, 1), trained)
+    assert predicted.predictor_counter(1, SIGNATURE) == 4
+    assert predicted.predictor_counter(2, SIGNATURE) == 0
+
+    predicted.serial_read(line(0, 2), make_user(part=2, signature=SIGNATURE))
+    predicted.serial_read(line(1, 2), make_user(part=1, signature=SIGNATURE))
+    assert predicted.line_state(line(0, 2))["rrpv"] == 3
+    assert predicted.line_state(line(1, 2))["rrpv"] == 2
+
+    # Signatures with the same fold share a counter within a partition.
+    predicted.serial_read(line(2, 2), make_user(part=1, signature=(0x155 ^ 0x3) | 0x3 << 10))
+    assert predicted.line_state(line(2, 2))["rrpv"] == 2
+
+
+def test_trained_set_survives_a_scan(predicted):
+    hot = make_user(signature=0x011)
+    scan = make_user(signature=0x022)
+    fill_set(predicted, hot)
+    for index in range(16):
+        predicted.serial_read(line(index), hot)
+    assert predicted.predictor_counter(0, 0x011) == 7
+
+    # The first scan line ages the set and takes way 0, then the scan stays there.
+    outcome = predicted.serial_read(line(16), scan)
+    assert (outcome.way, predicted.set_rrpvs(0)) == (0, [3] * 16)
+    for index in range(17, 21):
+        assert predicted.serial_read(line(index), scan).way == 0
+    for index in range(1, 16):
+        assert predicted.serial_read(line(index), hot).kind == "hit"
+
+
+def test_stash_trains_owner_counter(predicted):
+    predicted.write_reg(0x010, 5)
+    stash = make_user(part=2, signature=SIGNATURE, stash=True)
+    predicted.serial_write(line(0), bytes(64), FULL_STRB, stash)
+    assert predicted.line_state(line(0))["owner"] == 5
+    predicted.serial_read(line(0), make_user(part=3))
+    assert predicted.predictor_counter(5, SIGNATURE) == 1
+    assert predicted.predictor_counter(2, SIGNATURE) == 0
+
+
+def test_lean_build_always_inserts_at_two(model):
+    user = make_user(signature=SIGNATURE)
+    fill_set(model, user)
+    model.serial_read(line(0), user)
+    assert model.predictor_counter(0, SIGNATURE) == 0
+    assert model.set_rrpvs(0) == [0] + [2] * 15
+
+
+# Fills held in their MSHR
+
+def test_merge_is_a_miss(predicted):
+    predicted.hold_fill(line(0))
+    first = predicted.serial_read(line(0), make_user(part=1))
+    merged = predicted.serial_read(line(0), make_user(part=2))
+    assert (first.kind, merged.kind, merged.mem_reads) == ("miss", "miss", [])
+    assert predicted.line_state(line(0))["rrpv"] == 3
+    assert not predicted.line_state(line(0))["reuse"]
+    assert predicted.counters(2) == dict(hits=0, misses=1, evictions=0, writebacks=0, occupancy=0)
+    with pytest.raises(RuntimeError):
+        predicted.serial_write(line(0), bytes(64), FULL_STRB, 0)
+
+    predicted.release_fill(line(0))
+    assert predicted.serial_read(line(0), make_user(part=2)).kind == "hit"
+    assert predicted.predictor_counter(1, 0) == 1
+
+
+def test_pending_way_is_no_candidate(predicted):
+    predicted.hold_fill(line(0))
+    predicted.serial_read(line(0), 0)
+    for index in range(1, 16):
+        predicted.serial_read(line(index), 0)
+    assert predicted.serial_read(line(16), 0).way == 1
+    assert predicted.serial_read(line(0), make_user(prefetch=True)).kind == "dropped"
+
+
+def test_write_merge_marks_line_dirty(predicted):
+    predicted.hold_fill(line(0))
+    predicted.serial_read(line(0), make_user(prefetch=True))
+    outcome = predicted.serial_write(line(0), b"\x42" * 64, 0xF, make_user(part=4))
+    assert (outcome.kind, outcome.mem_reads) == ("miss", [])
+    assert predicted.line_state(line(0))["dirty"]
+    assert predicted.counters(4)["misses"] == 1
+    assert predicted.expect_read(line(0), 0)[:4] == b"\x42" * 4
+
+
+# Prefetch feedback
+
+@pytest.fixture
+def throttled():
+    model = SliceModel(sets=SETS, mshrs=16, predictor=True, join=False, feedback=True)
+    model.write_reg(0x600, 5000)
+    return model
+
+
+def prefetch(core):
+    return make_user(part=core, core=core, prefetch=True)
+
+
+def demand(core):
+    return make_user(part=core, core=core)
+
+
+def test_filter_hashes():
+    assert filter_hashes(0x48D_159E_2680) == (0x92, 0xF4)
+    assert filter_hashes(0x40) == (0x01, 0x01)
+    assert filter_hashes(0x100 << 6) == (0x01, 0x01)
+    assert filter_hashes(0x200 << 6) == (0x02, 0x01)
+
+
+def test_feedback_registers():
+    model = SliceModel(sets=SETS, mshrs=16, predictor=True, join=False, feedback=True)
+    reset = {0x600: 0, 0x604: 25, 0x608: 75, 0x60C: 10, 0x610: 10, 0x614: 0, 0x640: 7, 0x67C: 7,
+             0x700: 0, 0x7FC: 0}
+    assert {offset: model.read_reg(offset) for offset in reset} == reset
+    model.write_reg(0x604, 0xFFFF_FFFF)
+    model.write_reg(0x614, 0xFF)
+    model.write_reg(0x600, 0x1234_5678, strb=0x6)
+    assert (model.read_reg(0x604), model.read_reg(0x614), model.read_reg(0x600)) == (0x7F, 0x7, 0x0034_5600)
+    for offset in (0x618, 0x63C, 0x680, 0x6FC):
+        with pytest.raises(RegisterError):
+            model.read_reg(offset)
+    for offset in (0x640, 0x700, 0x7F4):
+        with pytest.raises(RegisterError):
+            model.write_reg(offset, 1)
+
+
+def test_feedback_counts_and_low_accuracy(throttled):
+    for index in range(4):
+        assert throttled.serial_read(line(index), prefetch(1)).kind == "miss"
+    throttled.serial_read(line(2), demand(1))
+    throttled.serial_read(line(2), demand(1))
+    throttled.serial_read(line(3), prefetch(1))
+
+    # One in four is exactly the threshold, so the level holds.
+    assert throttled.end_interval()[1] == 7
+    assert throttled.feedback_counts(1) == dict(fills=4, used=1, late=0, pollution=0)
+
+    throttled.write_reg(0x614, 2)
+    for index in range(4, 9):
+        throttled.serial_read(line(index), prefetch(1))
+    throttled.serial_read(line(5), make_user(part=3, core=3))
+    levels = throttled.end_interval()
+    assert (levels[1], levels[3]) == (2, 7)
+    assert throttled.feedback_counts(1) == dict(fills=5, used=1, late=0, pollution=0)
+    assert throttled.read_reg(0x644) == 2
+    assert throttled.throttle_levels == (0o7777_7777_7777_7777 & ~(0o7 << 3)) | 2 << 3
+
+
+def test_pollution_steps_down(throttled):
+    fill_set(throttled, demand(2))
+    outcome = throttled.serial_read(line(16), prefetch(2))
+    assert outcome.victim == line(0)
+    throttled.serial_read(line(16), demand(2))
+
+    # Core 2 misses on the line its prefetch pushed out, core 3 on the same line does not count.
+    throttled.serial_read(line(0), demand(2))
+    throttled.serial_write(line(0) + 0x4000 * 40, bytes(64), FULL_STRB, demand(2))
+    throttled.write_reg(0x600, 0)
+    throttled.write_reg(0x600, 5000)
+    assert throttled.feedback_unit.working[2]["pollution"] == 0
+    throttled.serial_read(line(17), prefetch(2))
+    throttled.serial_read(line(17), demand(2))
+    victim = throttled.serial_read(line(18), prefetch(2)).victim
+    throttled.serial_read(victim, demand(3))
+    throttled.serial_read(victim + 0x4000 * 100, demand(2))
+    assert throttled.end_interval()[2] == 7
+    assert throttled.feedback_counts(2) == dict(fills=2, used=1, late=0, pollution=0)
+    assert throttled.feedback_counts(3) == dict(fills=0, used=0, late=0, pollution=0)
+
+    victim = throttled.serial_read(line(19), prefetch(2)).victim
+    throttled.serial_read(line(19), demand(2))
+    throttled.serial_read(victim, demand(2))
+    assert throttled.end_interval()[2] == 6
+    assert throttled.feedback_counts(2) == dict(fills=1, used=1, late=0, pollution=1)
+
+
+def test_late_prefetch_steps_up(throttled):
+    throttled.write_reg(0x614, 4)
+    throttled.serial_read(line(0), prefetch(5))
+    assert throttled.end_interval()[5] == 4
+
+    throttled.hold_fill(line(1))
+    throttled.serial_read(line(1), prefetch(5))
+    throttled.serial_read(line(1), make_user(part=6, core=6))
+    throttled.release_fill(line(1))
+    throttled.serial_read(line(1), make_user(part=6, core=6))
+    assert throttled.end_interval()[5] == 5
+    assert throttled.feedback_unit.rules[5] == "step up"
+    assert throttled.feedback_counts(5) == dict(fills=1, used=1, late=1, pollution=0)
+    assert throttled.feedback_counts(6) == dict(fills=0, used=0, late=0, pollution=0)
+
+    # No prefetch in an interval leaves the level alone.
+    assert throttled.end_interval()[5] == 5
+
+
+def test_minimum_above_level(throttled):
+    fill_set(throttled, demand(0), count=16)
+    throttled.write_reg(0x614, 5)
+    throttled.serial_read(line(16), prefetch(7))
+    throttled.serial_read(line(16), demand(7))
+    throttled.serial_read(line(0), demand(7))
+    assert throttled.end_interval()[7] == 6
+
+    throttled.write_reg(0x614, 7)
+    victim = throttled.serial_read(line(17), prefetch(7)).victim
+    throttled.serial_read(line(17), demand(7))
+    throttled.serial_read(victim, demand(7))
+    assert throttled.end_interval()[7] == 6
+    throttled.serial_read(line(18), prefetch(7))
+    assert throttled.end_interval()[7] == 7
+
+
+def test_counts_saturate(throttled):
+    for _ in range(70000):
+        throttled.feedback_unit.count("fills", 9)
+    throttled.end_interval()
+    assert throttled.read_reg(0x700 + 0x90) == 0xFFFF
+
+
+def test_feedback_stopped_or_left_out():
+    model = SliceModel(sets=SETS, mshrs=16, predictor=True, join=False, feedback=True)
+    model.serial_read(line(0), prefetch(1))
+    with pytest.raises(RuntimeError):
+        model.end_interval()
+    model.write_reg(0x600, 100)
+    assert model.feedback_unit.working[1]["fills"] == 0
+
+    lean = SliceModel(sets=SETS, mshrs=16, predictor=False, join=False, feedback=False)
+    lean.write_reg(0x600, 100)
+    lean.write_reg(0x614, 3)
+    lean.serial_read(line(0), prefetch(1))
+    assert (lean.read_reg(0x600), lean.read_reg(0x614), lean.read_reg(0x640), lean.read_reg(0x700)) == (100, 3, 7, 0)
+    assert lean.throttle_levels == (1 << 48) - 1
+    with pytest.raises(RuntimeError):
+        lean.end_interval()

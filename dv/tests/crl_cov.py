@@ -33,6 +33,12 @@ REVIEW_CASES = [
     "demand hit on in-flight prefetch",
 ]
 DR3_KINDS = ["read", "partial", "full"]
+PROTOCOL_CASES = [
+    "PM-1 victim",
+    "PM-1 noalloc",
+    "PM-2 second beat held",
+    "write merged into prefetch",
+]
 PARTITION_CASES = [
     "way masks",
     "maximum occupancy",
@@ -93,6 +99,16 @@ def sample_dr3(kind, distance):
     pass
 
 
+@CoverPoint("top.protocol.case", xf=lambda case: case, bins=PROTOCOL_CASES)
+def sample_protocol(case):
+    pass
+
+
+@CoverPoint("top.protocol.pm3_distance", xf=lambda distance: distance, bins=list(range(21)))
+def sample_pm3(distance):
+    pass
+
+
 @CoverPoint("top.reset.first_cycle", xf=lambda channel: channel, bins=["read", "write", "apb"])
 def sample_first_cycle(channel):
     pass
@@ -106,6 +122,62 @@ def sample_error(kind):
 
 @CoverPoint("top.partition.case", xf=lambda case: case, bins=PARTITION_CASES)
 def sample_partition(case):
+    pass
+
+
+PREDICTOR_CASES = ["distant insertion", "scan resistance", "no cross-training", "decrement", "random serial"]
+FEEDBACK_CASES = ["strobe", "pollution", "late", "levels", "minimum within two intervals", "no feedback"]
+LEVEL_RULES = ["no fills", "low accuracy", "step up", "step down", "hold"]
+
+
+@CoverPoint("top.predictor.case", xf=lambda case: case, bins=PREDICTOR_CASES)
+def sample_predictor(case):
+    pass
+
+
+@CoverPoint("top.predictor.insertion_rrpv", xf=lambda rrpv: rrpv, bins=[2, 3])
+def sample_insertion(rrpv):
+    pass
+
+
+@CoverPoint("top.feedback.case", xf=lambda case: case, bins=FEEDBACK_CASES)
+def sample_feedback(case):
+    pass
+
+
+@CoverPoint("top.feedback.level_rule", xf=lambda rule: rule, bins=LEVEL_RULES)
+def sample_level_rule(rule):
+    pass
+
+
+JOIN_CASES = [
+    "join build allocation",
+    "join build evicts ordinary line",
+    "join ways full read",
+    "join ways full write",
+    "join ways full prefetch",
+    "ordinary hit on join line",
+    "join lines survive traffic",
+    "join build hit on ordinary line",
+    "join maximum occupancy",
+    "requester at its maximum",
+    "every partition skips join ways",
+    "empty join ways kept",
+    "random join invariant",
+    "disable releases join lines",
+    "join build ignored while disabled",
+    "enable protects partition lines",
+    "join build ignored without join",
+]
+
+
+@CoverPoint("top.join.case", xf=lambda case: case, bins=JOIN_CASES)
+def sample_join(case):
+    pass
+
+
+@CoverPoint("top.join.build_outcome", xf=lambda kind: kind, bins=["hit", "miss", "noalloc", "dropped", "prefetch_hit"])
+def sample_join_outcome(kind):
     pass
 
 

@@ -64,6 +64,12 @@ class CheckError(AssertionError):
     pass
 
 
+# The slice does not hook the insertion predictor up yet (the specification lists it with the
+# features not yet implemented), so the model of every build inserts at RRPV 2 until it does.
+# The predictor's own tests still expect it and fail until then.
+PREDICTOR_IN_SLICE = False
+
+
 # Build under test
 class Build:
     def __init__(self, dut):
@@ -102,6 +108,7 @@ class Build:
             sets=self.sets,
             mshrs=self.mshrs,
             predictor=self.predictor,
+            predictor_active=self.predictor and PREDICTOR_IN_SLICE,
             join=self.join,
             feedback=self.feedback,
         )
