@@ -1,0 +1,373 @@
+Verification
+============
+
+Mutants
+-------
+
+A mutant is one RTL line changed on purpose, to check that our tests notice. We keep 30 of them
+in ``dv/mutants/mutants.tsv``, half in control logic and half in the data path, spread over the
+units. Each row gives the file and line, the unit, the class, the operator, the old and the new
+text of the line, and the test that should catch the fault. A mutant is only ever applied to a
+copy of ``rtl/`` under ``build/mutants``, never to the RTL itself.
+
+The table is committed before any mutant is run. Later draws only add rows, and a row is taken out
+only when its mutant does not build or its line is no longer in the RTL.
+
+Drawing
+~~~~~~~
+
+``dv/mutants/draw.sh`` draws the lines. It lists every logic line of the units (every
+``rtl/*.sv`` except the package, the RAM wrappers and the RAM tiles) and shuffles the list once
+with ``shuf``, whose random source is a byte stream made from a fixed seed, so the same RTL always
+gives the same draw. These lines are never drawn: comments, blank lines, declarations, instance
+ports, loop headers, assertions and everything inside ``ifndef SYNTHESIS``. Reset conditions are
+left out too, because every test fails at once without a working reset.
+
+A line is control logic when it assigns or tests a name containing valid, ready, state, enable,
+count, grant, wait or done, or when it is part of an ``if`` or ``case`` condition. Every other
+logic line is data path. The script walks the shuffled list and takes a line while its class
+still needs rows, its unit has no more than a fair share (the count divided by the number of
+units, plus one), and at least one operator applies to it. It picks the operator with the fewest
+uses so far in the draw, so the faults spread over the whole list. Running ``draw.sh 10`` adds ten
+more rows to an existing table and skips lines that are already in it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Change
+     - Example
+   * - ``invert_condition``
+     - Negates an ``if`` condition, or the value given to a control signal
+     - ``if (push)`` becomes ``if (!(push))``
+   * - ``swap_and_or``
+     - Swaps the first ``&&`` and ``||``, or ``&`` and ``|``
+     - ``a && b`` becomes ``a || b``
+   * - ``eq_ne``
+     - Swaps the first ``==`` and ``!=``
+     - ``count == '0`` becomes ``count != '0``
+   * - ``swap_lt_le``
+     - Swaps ``<`` with ``<=``, or ``>`` with ``>=``, in an expression
+     - ``count_r < DEPTH`` becomes ``count_r <= DEPTH``
+   * - ``off_by_one``
+     - Adds one to the first decimal constant
+     - ``line[SET_W-1:0]`` becomes ``line[SET_W-2:0]``
+   * - ``drop_or_term``
+     - Removes the term after the first ``||`` or ``|``
+     - ``a || b`` becomes ``a``
+   * - ``stuck_value``
+     - Replaces the assigned value with ``'0``, or with ``'1`` where it was zero
+     - ``x_r <= x_nxt`` becomes ``x_r <= '0``
+   * - ``delete_increment``
+     - Removes a ``+ 1`` or ``- 1``
+     - ``tail_r + 1'b1`` becomes ``tail_r``
+
+The test of a row comes from the unit. The ingress, MSHR file, response, bank, feedback and
+predictor units have their own testbenches, which run whole (``unit/mshr``, for example). A line
+of another unit names one top-level test, written as module and test name
+(``test_serial.test_random_serial``). For the tag pipeline that is the serial random test, because
+it compares every outcome with the model. The registers use the register map test, or the serial
+random test for a line of the statistics counters. The write-back buffer uses the colliding-sets
+random test and the top level the basic traffic test. A top-level line that names errors,
+prefetches, the init walk, or replays and forwarding goes to the test written for that case
+instead.
+
+Running
+~~~~~~~
+
+``make mutants`` runs every row, eight at a time (``MUTANT_JOBS`` changes that). For each row the
+runner copies ``rtl/`` to ``build/mutants/<id>/rtl``, checks that the line still holds the old text
+and replaces it, and runs the named test on the copy. The top-level and unit testbench makefiles
+take their RTL folder from ``RTL_DIR`` for this. Each named test also runs once on an unchanged
+copy, and a row whose test fails there is undecided rather than killed.
+
+A mutant is killed when its test fails on a check, an assertion or the cycle watchdog of the
+testbench. The other results are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Meaning
+   * - survived
+     - The test passed with the fault in place
+   * - not built
+     - The copy did not compile, and the row leaves the table
+   * - line gone
+     - The line no longer holds the old text, and the row leaves the table
+   * - timed out
+     - The run passed its wall-clock limit, which is not a kill
+   * - undecided
+     - The testbench failed in another way, or the test fails without the fault too
+
+The runner writes ``build/mutants/results.tsv`` with one row per mutant and prints a line such as
+``27 killed, 2 survived, 1 not built``. It fails when more than two mutants end neither killed nor
+waived. A survivor gets a new test, or is shown equivalent with eqy or mcy and waived in
+``dv/mutants/waivers.tsv``, which holds the id and the reason. At most two rows may be waived.
+``dv/mutants/run.py m03 m17`` runs only the rows named.
+
+Formal
+------
+
+We prove the MSHR file and the read tracker with SymbiYosys at small sizes, because merge
+windows, ID order and slot hand-over are where random simulation most easily misses a case. Each
+proof has its own harness in ``dv/formal``, which wraps the unit, builds a reference state from
+the ports alone and constrains the inputs to the unit's contract. The unit itself is not changed
+for the proof. ``make formal`` runs every proof (``make -C dv/formal prove``) and then the same
+properties in simulation (``make -C dv/formal sim``). Each half prints a line such as
+``6 passed, 0 failed`` and fails on any failed, undecided or timed-out run.
+
+Every proved property is written twice. The proof takes a clocked assertion of one expression,
+with registers in the harness for anything that spans cycles, and the simulation also checks a
+concurrent SVA form of the same rule. The simulator runs each harness under a random testbench of
+6,000 cycles on two seeds.
+
+All proofs are bounded model checks, so they hold for every input sequence up to the depth given,
+counted in clock cycles from reset. Reset is applied only in the first cycle. A full MSHR life
+(allocation, AR, R beat, beat taken, slot load, hand-over and delivery) takes seven cycles, so a
+depth of 14 holds two complete lives of an MSHR, with merges and contention for the slots.
+
+.. list-table:: Proofs
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Task
+     - Depth
+     - Properties
+   * - MSHR ``control``
+     - 16
+     - ALLOC lands only in a free MSHR. The status (valid, target count, has-read) matches the
+       reference and never shows more than four targets. A merge lands in an MSHR that is still
+       valid and open. No write merges behind a read target. The fill beat is never taken in the
+       cycle of a merge into its MSHR or the cycle after. A closed MSHR whose marker is done is
+       freed within 8 cycles, the bound given in the MSHR file description (``o_freed`` in the
+       same cycle or one of the next seven). The RTL meets 5, and a bound of 4 fails.
+   * - MSHR ``delivery_low``, ``delivery_high``
+     - 14
+     - One read target, picked by a symbolic tracker index, is delivered on ``o_rdata`` exactly
+       once, and only after its MSHR was handed over. Its slot is not freed and its MSHR is not
+       allocated again before that. Exactly one slot turns valid after each hand-over. The
+       delivered byte, and the byte written to the bank, is the last merged write of that byte
+       if there was one and the memory byte otherwise, or zero with SLVERR for an error fill.
+   * - Tracker ``order``
+     - 12
+     - Two reads of one ID never send (issue or bypass) out of acceptance order. An entry issues
+       only once its data, prefetch acknowledge or error state is present. Allocation never
+       takes a valid entry. An entry never sends more beats than its count (one, or AxLEN+1 for an
+       error burst), sets the last flag on its last beat, and carries its own ID, partition and
+       response.
+   * - Tracker ``bound``
+     - 14
+     - An entry that may send is issued within 4 cycles while issue stays enabled. A bound of 3
+       fails.
+   * - Tracker ``state``
+     - 14
+     - The tracker's own state (valid, head, link and next index, beat counts, partition counts
+       and ``o_part_ok``) matches the reference. The ``order`` task checks these too, because
+       they make its solver runs several times faster.
+
+Sizes and assumptions
+~~~~~~~~~~~~~~~~~~~~~
+
+The MSHR file is proved with 4 MSHRs and 16 sets. Its data path is 512 bits wide, so each
+delivery task follows one byte lane (0 and 63), which is enough because every lane is built by
+the same loop. The MSHR reservations are zero in the proof. The tag pipeline commands follow the
+status outputs of the same cycle: ALLOC names ``o_free_index`` with the permit of its partition,
+MERGE names an open MSHR with fewer than four targets and no read target before a write, and a
+tracker index is not reused while its read is in flight. Memory returns one beat per AR after the
+AR, holding it until RREADY. A marker comes once per allocating MSHR from the bank of its set, and
+an invalidate is completed only after it was requested.
+
+The read tracker is proved with 4 entries, through its ``ENTRIES`` parameter, which defaults to
+the 128 entries of the slice. Allocation follows ``o_part_ok``, with IDs 0 to 3, partitions 0
+and 1 and error bursts of up to four beats, which with four entries still covers every pattern of
+equal and distinct IDs. Data and prefetch acknowledges come once for a waiting entry, the bypass is
+offered only for a chain head, and the R path frees an entry only after its last beat was sent,
+in any order. The simulation drops the domain limits.
+
+What is not proved
+~~~~~~~~~~~~~~~~~~
+
+No proof is unbounded. Induction on the tracker with the invariants of the ``state`` task did not
+finish within five minutes, and induction on the MSHR file was not tried. The way count is
+a package constant (16) and no proof depends on it, so nothing is proved at 4 ways. The fill
+slots' bank write, read data and write-through ports are checked only for the tracked byte and
+target, the error write-through data and the AR order are not checked, and the tag pipeline,
+banks and WBB around these units are not part of any proof. Progress of a fill slot after
+hand-over depends on the ready inputs and is not bounded.
+
+Coverage
+--------
+
+The simulator counts no line or branch coverage, so we measure it with Verilator. ``make coverage``
+runs the whole top-level cocotb suite under Verilator on the default, lean and small builds. These
+are the runs of ``make -C dv test-verilator``, whose models are built with ``--coverage-line`` and
+``--coverage-user``. Each run writes its own ``coverage.dat``, ``verilator_coverage`` merges them
+into one lcov tracefile, and ``dv/coverage/coverage.py`` sums that tracefile per file of ``rtl/``.
+The testbench top and the RAM macro models are not counted.
+
+Verilator has no separate switch for branch coverage. ``--coverage-line`` gives a point to every
+block of statements and to each arm of every ``if``/``else``, ``case`` item and ``?:``, and we
+report those arms as the branches. A line is covered when a point on it was hit. Points are merged
+over instances and builds, so a line counts once it is reached in any instance of any build.
+
+The target fails when any of these holds:
+
+* lines or branches of ``rtl/`` in total are below 90%
+* a bin of a test plan cover point (``dv/tests/crl_cov.py``) is empty and not excluded
+* a top-level run failed, unless its test is listed in ``dv/tests/known_failures.txt``, which
+  the testbench summary reads in the same way for ``make test``
+* a run left no coverage data or no cover point data, an exclusion matches nothing, or the
+  tracefile holds a line that the script cannot read
+
+The report goes to ``build/coverage/report.txt`` (``COVERAGE_DIR`` moves it). It lists every file,
+every missed line and branch arm with its source text, the cover points and the exclusions that
+were applied. The merged tracefile and sources annotated with their counts are placed beside it.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one a line with its reason, and the script
+applies them. A target finds its lines by their text (a line holding some text, the lines from one
+text to the next, or the first line holding some text after an anchor), or gives a line range that
+must name the text of its first line. An exclusion therefore cannot drift onto other code as the
+RTL changes, and one that matches nothing fails the run. We exclude only what cannot be reached
+from the ports of a correct design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Target
+     - Reason
+   * - Every ```ifndef SYNTHESIS`` region
+     - Assertions, and the shadow logic that only feeds them, are left out of synthesis. Verilator
+       also gives the body of a property with ``$stable`` a line point that it never counts.
+   * - ``crl_ingress.sv``, ``default`` arm of the wait kind ``case``
+     - The wait kind is a 3-bit enum with all eight values listed.
+   * - ``crl_regs.sv``, ``default`` arm of the partition register write
+     - A write to a reserved partition word gets PSLVERR and never reaches the write.
+
+Tests for coverage
+~~~~~~~~~~~~~~~~~~
+
+The first measurement left the registers, the write-back buffer and the noalloc paths of the tag
+pipeline short of the goal. Two test modules reach them from the ports, with expected values from
+the reference model. They run on the default and lean builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Reaches
+   * - ``test_coverage_regs.test_register_map``
+     - Every register and reserved offset, read and written with random byte strobes, and writes
+       to read-only registers
+   * - ``test_coverage_corners.test_every_partition``
+     - Reads and partial writes from all 16 partitions, with their counters
+   * - ``test_coverage_corners.test_way_mask_noalloc``
+     - Noalloc reads and writes and a dropped prefetch of a partition with an empty way mask
+   * - ``test_coverage_corners.test_wbb_unsent_entries``
+     - Reads served from unsent WBB entries, a partial write merged into one, a full-line write
+       that cancels one, a full WBB, and WBB hits behind a stalled R channel
+   * - ``test_coverage_corners.test_wbb_sent_entry_overtaken``
+     - A full-line write over a sent entry, and a second write-back of the line held until the
+       first one has its B
+   * - ``test_coverage_corners.test_all_ways_pending``
+     - A miss to a set whose 16 ways all wait for fills
+   * - ``test_coverage_corners.test_noalloc_read_with_mshrs_busy``
+     - A noalloc read while every MSHR is busy
+   * - ``test_coverage_corners.test_random_noalloc_partitions``
+     - Random traffic in which two of four partitions allocate nowhere
+   * - ``test_coverage_corners.test_read_behind_partial_noalloc_write``
+     - A read of a line whose partial noalloc write is still in the WBB
+
+The last two fail. A read of a line whose partial noalloc write waits in the WBB gets the entry's
+bytes without the rest of the line (bytes whose strobe is clear come back as stale WBB data), where
+the outcome table says a partial entry is waited for. Both tests stay in the suite.
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make coverage`` on a copy of the tree in which the insertion
+predictor and the prefetch feedback were still being brought up. The RAM wrapper and the bank were
+taken from before their split into address copies, because its new copy assertion stops every
+Verilator run at time zero. In that measurement 22 of the 130 top-level tests failed outside the known failures (the serial tests
+on victim choice, the predictor and feedback tests, and the two failing tests above), so the target
+itself failed. The line and branch figures are still those of every run as it ended. The column
+"suite" is the same measurement with ``COVERAGE_TESTS`` left empty, which drops the two modules
+above. Files at 100% in both columns are left out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - File
+     - Lines, suite
+     - Lines, with coverage tests
+     - Branches, suite
+     - Branches, with coverage tests
+   * - ``crl_bank.sv``
+     - 115/115 (100.0%)
+     - 115/115 (100.0%)
+     - 82/84 (97.6%)
+     - 82/84 (97.6%)
+   * - ``crl_feedback.sv``
+     - 140/155 (90.3%)
+     - 140/155 (90.3%)
+     - 36/49 (73.5%)
+     - 36/49 (73.5%)
+   * - ``crl_fill_slots.sv``
+     - 150/150 (100.0%)
+     - 150/150 (100.0%)
+     - 110/111 (99.1%)
+     - 110/111 (99.1%)
+   * - ``crl_ingress.sv``
+     - 188/189 (99.5%)
+     - 189/189 (100.0%)
+     - 126/127 (99.2%)
+     - 127/127 (100.0%)
+   * - ``crl_ingress_wake.sv``
+     - 37/38 (97.4%)
+     - 37/38 (97.4%)
+     - 29/31 (93.5%)
+     - 29/31 (93.5%)
+   * - ``crl_pkg.sv``
+     - 14/16 (87.5%)
+     - 14/16 (87.5%)
+     - none
+     - none
+   * - ``crl_regs.sv``
+     - 160/172 (93.0%)
+     - 170/172 (98.8%)
+     - 142/156 (91.0%)
+     - 154/156 (98.7%)
+   * - ``crl_tag_outcome.sv``
+     - 219/235 (93.2%)
+     - 235/235 (100.0%)
+     - 54/59 (91.5%)
+     - 59/59 (100.0%)
+   * - ``crl_wbb.sv``
+     - 212/215 (98.6%)
+     - 212/215 (98.6%)
+     - 92/96 (95.8%)
+     - 92/96 (95.8%)
+   * - Total of ``rtl/``
+     - 2063/2113 (97.6%)
+     - 2090/2113 (98.9%)
+     - 1225/1267 (96.7%)
+     - 1243/1267 (98.1%)
+
+The coverage tests also filled the cover point bins that the suite left empty: reads of partitions
+8 to 15 (``top.read.partition``) and the ``wbb`` outcome (``top.serial.outcome``). Five bins of the
+feedback cover points were still empty. The whole run, with the three Verilator models built from
+scratch, took 5 min 43 s on 8 cores that other jobs were also using.
+
+The remaining misses are reachable and are not excluded. Two hold paths of the bank read queue
+(``crl_bank.sv``) and the stall of an error-fill write-through (``crl_fill_slots.sv``) need a
+downstream stall in one exact cycle. The wake credit of the ingress (``crl_ingress_wake.sv``)
+saturates only when more than 15 frees are owed to waiters at once, and the wake on a draining WBB
+read queue (``crl_wbb.sv``) needs that queue full. The misses in ``crl_feedback.sv``,
+``crl_pkg.sv`` and two new ``default`` arms of ``crl_regs.sv`` belong to the units that were being
+brought up.
