@@ -236,7 +236,8 @@ module crl_wbb
         o_status[e].state = WBB_RESERVED;
       end
       o_status[e].line = line_r[e];
-      o_status[e].full = &strb_r[e] && !read_full_r;
+      o_status[e].full = &strb_r[e] && !read_full_r &&
+          !(ram_wr_en_r && ram_wr_addr_r == wbb_idx_t'(e));
     end
   end
 
