@@ -19,7 +19,7 @@ ELAB_TARGETS := $(BUILDS:%=elab-%)
 
 .PHONY: ci lint elab test coverage model mutants synth synth-small clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
-ci: lint test elab
+ci: lint test elab formal
 
 lint: $(LINT_TARGETS)
 
@@ -45,6 +45,11 @@ test:
 	done; \
 	echo "testbenches: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# Partition isolation target on the 256-set build, outside the regular suite for its run time
+.PHONY: isolation
+isolation:
+	$(MAKE) -C dv isolation
 
 # Line and branch coverage of the top-level suite under Verilator, with the test plan's cover points
 coverage:

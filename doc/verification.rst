@@ -106,6 +106,35 @@ waived. A survivor gets a new test, or is shown equivalent with eqy or mcy and w
 ``dv/mutants/waivers.tsv``, which holds the id and the reason. At most two rows may be waived.
 ``dv/mutants/run.py m03 m17`` runs only the rows named.
 
+Results
+~~~~~~~
+
+The first 30 rows were drawn and committed, then run with ``make mutants``. The tests of rows m11
+and m29 named at the draw (``test_serial.test_random_serial`` and
+``test_random.test_random_colliding_sets``) never reach the changed line, so both rows now name
+the test that does and that kills them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Rows
+   * - killed
+     - 25: m01, m03 to m13, m15 to m22, m24 to m26, m29, m30
+   * - survived
+     - 4: m02, m14, m23, m27
+   * - undecided
+     - 1: m28, whose fault makes ERROR_ADDR_HI unmapped. The test fails on the APB driver's
+       exception for the unexpected PSLVERR, which the runner does not count as a check.
+   * - not built
+     - 0
+
+The survivors are open and stand in the known issues. m23 and m27 narrow an address slice that is
+then truncated to the same bits, so they look equivalent, but no eqy or mcy proof has been run.
+m02 sets the freed-MSHR register to all ones only in reset, and m14 changes the bank's arbitration
+between a fill and the queue head when only the fill waits. Mutants are not part of ``make ci``
+yet.
+
 Formal
 ------
 
@@ -283,9 +312,10 @@ the reference model. They run on the default and lean builds.
    * - ``test_coverage_corners.test_read_behind_partial_noalloc_write``
      - A read of a line whose partial noalloc write is still in the WBB
 
-The last two fail. A read of a line whose partial noalloc write waits in the WBB gets the entry's
-bytes without the rest of the line (bytes whose strobe is clear come back as stale WBB data), where
-the outcome table says a partial entry is waited for. Both tests stay in the suite.
+The last two failed when they were written: a read of a line whose partial noalloc write waited
+in the WBB got the entry's bytes, with stale data where the strobes were clear, although the
+outcome table says a partial entry is waited for. The tag pipeline now makes such a read wait, and
+both tests pass.
 
 Results
 ~~~~~~~

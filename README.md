@@ -56,10 +56,16 @@ maintenance operations. They are listed in `doc/known_issues.rst` with the other
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| requests accepted per cycle, all hits, no backpressure | at least 0.85 | see below | `make test` |
-| unloaded read-hit latency, AR handshake to RVALID | at most 10 cycles | see below | `make test` |
-| streaming misses with a 102-cycle memory, lines per cycle | 0.47 (12.8 GB/s) | see below | `make test` |
-| worst setup slack at 425 MHz, full size | 0 ps or better | see below | `make synth` |
+| requests accepted per cycle, all hits at random addresses, no backpressure | at least 0.85 | 1.0 | `make test` |
+| unloaded read-hit latency, AR handshake to RVALID | at most 10 cycles | 9 cycles | `make test` |
+| streaming misses with a 102-cycle memory | 0.47 lines per cycle (12.8 GB/s) | 0.439 lines per cycle, MSHR held 105 cycles | `make test` |
+| victim hit-rate drop under a streaming aggressor (256-set build) | at most 2 points | 0.0 points | `make isolation` |
+| victim MSHR wait, 99th percentile (256-set build) | at most 8 cycles | 8 cycles | `make isolation` |
+| worst setup slack at 425 MHz, full size, slow corner | 0 ps or better | -423 ps (layout estimate -72 ps) | `make synth` |
+
+The streaming and timing misses are explained in `doc/known_issues.rst`. The prefetch-feedback target
+(minimum level within two intervals) is met by the feedback unit in its own testbench
+(`make test`, `dv/unit/feedback`), but the unit is not yet fed by the tag pipeline.
 
 ## Using the repository
 
@@ -72,8 +78,11 @@ calls `make ci`.
 | `make lint` | Verilator `-Wall` and slang on the default and lean builds |
 | `make test` | unit testbenches and the cocotb top-level suite on both builds and the small build |
 | `make elab` | synthesis lint of the whole design: no latch, loop, undriven or multiply driven net |
+| `make coverage` | line and branch coverage of the suite under Verilator, and the test plan's cover points |
+| `make formal` | bounded proofs of MSHR merging and read ordering, and the same properties in simulation |
+| `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` against their tests |
+| `make isolation` | the partition isolation target on the 256-set build |
 | `make model` | the two Murphi protocol models (needs Debian's `rumur`; not run in CI) |
-| `make mutants` | planted one-line faults against their tests (not run in CI) |
 | `make synth` | full-size synthesis with ASAP7 SRAM macros at 425 MHz (not run in CI) |
 
 The tools behind each step, and their versions, are listed in `tools/README.rst`. The documents are in
