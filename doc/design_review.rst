@@ -38,7 +38,7 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
      - An MSHR refuses merges from the cycle its fill beat is taken. A fill beat is not taken in a
        cycle where T3 merges into that MSHR or the cycle after. Lookups that find the line in a fill
        slot replay.
-     - ``test_dr3_requests_around_fill_beat``, message model
+     - ``test_dr3_requests_around_fill_beat``, MSHR unit testbench, ``make formal``, message model
    * - DR-4
      - A partial write merges into a reserved WBB entry and is overwritten by the victim data, or a
        full write cancels an entry whose victim data then lands in another line's entry.
@@ -103,7 +103,8 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
      - Clearing 16K predictor counters takes 16,384 cycles.
      - minor
      - Eight counters per RAM word, cleared in 2,048 cycles.
-     - not built yet (predictor)
+     - predictor unit testbench (``dv/unit/predictor``, init walk test); the predictor is not yet
+       connected to the tag pipeline
    * - R-1
      - A fill overwrites a clean victim's way before an older queued read hit of that way has read
        it, because only dirty victims were waited for.

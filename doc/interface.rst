@@ -665,8 +665,11 @@ to 102.
 Prefetch feedback
 ~~~~~~~~~~~~~~~~~
 
-Not yet implemented in this release, so the throttle strobe stays low and all levels read 7,
-which is also the behaviour of a build without feedback. The slice measures, per core and per
+Partly implemented in this release. The feedback unit, its registers and the throttle sideband
+are in place, but the tag pipeline does not send it events yet, so every count stays zero and every
+level stays 7. When FB_INTERVAL is programmed, the strobe still fires after each interval with
+the unchanged levels. A build without feedback never fires the strobe and its levels read 7. The
+slice measures, per core and per
 interval, how useful that core's prefetches are, and at the end of every interval sets the core's
 3-bit prefetch level on the throttle sideband. The cores decide what a level means. Seven is the
 most aggressive level, and every level is 7 after reset.
