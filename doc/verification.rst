@@ -320,6 +320,13 @@ both tests pass.
 Results
 ~~~~~~~
 
+On the landed tree ``make coverage`` measured 98.9% of lines (2,167 of 2,190) and 98.2% of
+branch arms (1,317 of 1,341) of ``rtl/``, with every top-level run passing or a known failure. The
+target still fails, on 26 empty cover-point bins, all of them in the join partition, predictor and
+feedback points (``top.join.*``, ``top.predictor.insertion_rrpv``, ``top.feedback.*``), whose
+features are not connected in the slice yet. The per-file table below is from an earlier
+measurement.
+
 The figures below were measured by ``make coverage`` on a copy of the tree in which the insertion
 predictor and the prefetch feedback were still being brought up. The RAM wrapper and the bank were
 taken from before their split into address copies, because its new copy assertion stops every
