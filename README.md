@@ -49,8 +49,11 @@ all on one clock at a target of 425 MHz in ASAP7.
   `JOIN_EN`, `FEEDBACK_EN`. Two builds ship: the default build and the lean build, which clears all
   three options.
 
-Not yet in this release: the insertion predictor, prefetch feedback, the join partition and
-maintenance operations. They are listed in `doc/known_issues.rst` with the other open points.
+Not yet in this release: the join partition and maintenance operations. The insertion predictor and
+the prefetch feedback unit are built and tested on their own, and the feedback registers and throttle
+sideband are in the slice, but the tag pipeline does not feed either unit yet, so insertion is at
+RRPV 2 and the levels stay at 7. These and the other open points are listed in
+`doc/known_issues.rst`.
 
 ## Measured results
 
@@ -69,7 +72,8 @@ The streaming and timing misses are explained in `doc/known_issues.rst`. The pre
 
 ## Using the repository
 
-The test command is `make ci`, which runs lint, the unit and top-level tests, and the synthesis lint.
+The test command is `make ci`, which runs lint, the unit and top-level tests, the synthesis lint and
+the bounded proofs.
 CI runs `.ci/run`, which installs the Python packages into a virtual environment under `build/` and then
 calls `make ci`.
 
