@@ -229,6 +229,15 @@ module crl_wbb
   // A full read queue hides every entry's full flag, so read hits replay until the queue drains.
   // An entry whose read hit still waits for the RAM port shows as reserved, so a command on it
   // replays, and it is woken in that cycle.
+  // Entries whose RAM write still sits in its register
+  logic [WBB_ENTRIES-1:0] write_pending;
+
+  always_comb begin
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      write_pending[e] = ram_wr_en_r && ram_wr_addr_r == wbb_idx_t'(e);
+    end
+  end
+
   always_comb begin
     for (int e = 0; e < WBB_ENTRIES; e++) begin
       o_status[e].state = state_r[e];
@@ -236,8 +245,7 @@ module crl_wbb
         o_status[e].state = WBB_RESERVED;
       end
       o_status[e].line = line_r[e];
-      o_status[e].full = &strb_r[e] && !read_full_r &&
-          !(ram_wr_en_r && ram_wr_addr_r == wbb_idx_t'(e));
+      o_status[e].full = &strb_r[e] && !read_full_r && !write_pending[e];
     end
   end
 
@@ -265,8 +273,7 @@ module crl_wbb
 
   always_comb begin
     for (int e = 0; e < WBB_ENTRIES; e++) begin
-      drain_ready[e] = state_r[e] == WBB_DATA && !blocked_r[e]
-          && !(ram_wr_en_r && ram_wr_addr_r == wbb_idx_t'(e));
+      drain_ready[e] = state_r[e] == WBB_DATA && !blocked_r[e] && !write_pending[e];
     end
     for (int e = 0; e < WBB_ENTRIES; e++) begin
       drain_pick[e] = drain_ready[e] && !(|(drain_ready & older_r[e]));
