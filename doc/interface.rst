@@ -763,16 +763,39 @@ The following special cases apply:
 Maintenance operations
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Not yet implemented in this release. Clean writes the dirty lines in scope back to memory and
-keeps it, invalidate discards the lines in scope (dirty data is lost), and flush does both. The scope
-is one set and way, one partition or the whole slice, and traffic goes on during the operation.
+Not yet implemented in this release. Software starts an operation through MAINT_CMD and
+MAINT_TARGET (see the register map). Clean writes every dirty line in scope back to memory and
+keeps it valid and clean. Invalidate makes every line in scope invalid, and dirty data is lost.
+Flush writes the dirty lines in scope back and invalidates every line in scope. The scope is the
+line held by one set and way, the lines owned by one partition, or every valid line of the slice.
+Traffic goes on during the operation.
 
-* A command starts only after every write accepted before it has a final outcome. A start is
-  refused while the init walk runs or another command is busy.
-* The operation covers the lines present in a set when the walk first visits it, pending fills
-  included. Lines that arrive in the set later are left alone, so a busy set cannot hold the walk.
+* A command starts only after every write accepted before its MAINT_CMD access phase has a final
+  outcome. A start is refused while the init walk runs or another command is busy.
+* The engine visits the sets in ascending order (one set for a line command). The operation covers
+  the lines present in a set when the walk first visits it, pending fills included. A line whose
+  fill is pending is handled once the fill has landed. Lines that arrive later in other ways of the
+  set are left alone, so a busy set cannot hold the walk. A way noted at the first visit whose line
+  is replaced by another line in scope before the walk reaches it may have the new line handled too.
+* Lines already in the WBB when the command starts are written to memory as usual. Invalidate never
+  discards a WBB entry.
 * While a clean or flush runs, a full-line write does not cancel a write-back waiting in the WBB.
   The new line still allocates, and its own write-back later follows the old one.
 * Completion is reported once the walk has ended and every WBB entry present at that moment has
-  been written. Memory then holds, for each line in scope, the value it had when its set was
-  visited or a later one.
+  been written (its B has arrived). Memory then holds, for each line in scope, the value it had
+  when its set was visited or a later one. After an invalidate or flush, a line in scope is in the
+  cache only if a request brought it back after its set was visited.
+* A write-back made by maintenance counts in WRITEBACKS of the line's owner, and every line it
+  invalidates leaves its owner's OCCUPANCY. Maintenance counts no hits, misses or evictions, trains
+  no predictor counter and sends no feedback event.
+* A reset during an operation ends it with the rest of the slice. BUSY and DONE read zero after
+  the reset.
+
+Requests that meet the walk on one line are ordered either before or after the visit of its set,
+and which one is free. A read of a dirty line in scope of an invalidate may therefore return either
+the latest data written to it or the data memory held before the invalidate, and a write accepted
+before its set's visit may be discarded by it. Clean and flush never lose data, so every read
+returns the latest data written whatever its order against the visit.
+
+The join partition is released with a partition command naming it. Flush is the usual release. It
+writes the dirty join lines back and frees their ways for the next build.

@@ -23,12 +23,14 @@ Address map
 
    * - Offsets
      - Contents
-   * - 0x000 to 0x028
+   * - 0x000 to 0x02C
      - Global registers
-   * - 0x02C to 0x0FF
+   * - 0x030 to 0x0FF
      - Unmapped
-   * - 0x100 to 0x1FF
-     - Reserved for the maintenance engine
+   * - 0x100 to 0x108
+     - Maintenance engine
+   * - 0x10C to 0x1FF
+     - Unmapped
    * - 0x200 to 0x3FF
      - Partition configuration, 0x20 bytes per partition
    * - 0x400 to 0x5FF
@@ -40,7 +42,7 @@ Address map
    * - 0x800 to 0xFFF
      - Unmapped
 
-Every reserved offset answers with PSLVERR. The maintenance block will be filled in later without moving anything else.
+Every reserved offset answers with PSLVERR.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -62,7 +64,7 @@ Global registers
    * - 0x004
      - VERSION
      - RO
-     - 0x0001_0000
+     - 0x0001_0001
      - Register map version, major in bits 31:16 and minor in bits 15:0.
    * - 0x008
      - BUILD
@@ -88,7 +90,7 @@ Global registers
      - IRQ_ENABLE
      - RW
      - 0x0
-     - Bit 0 WRITE_ERROR and bit 1 FILL_ERROR enable the matching ERROR_STATUS bit onto the interrupt.
+     - Bit 0 WRITE_ERROR and bit 1 FILL_ERROR enable the matching ERROR_STATUS bit onto the interrupt, and bit 2 MAINT_DONE enables MAINT_STATUS.DONE.
    * - 0x01C
      - COUNTER_CLEAR
      - WO
@@ -109,6 +111,11 @@ Global registers
      - RO
      - 0x0
      - Bits 15:0 hold bits 47:32 of the first failing line address.
+   * - 0x02C
+     - PIPE_REPLAYS
+     - RO
+     - 0x0
+     - Ops that T3 sent round again because of the op directly ahead of them, see below.
 
 The BUILD register lets software find out which build it runs on:
 
@@ -137,7 +144,9 @@ The BUILD register lets software find out which build it runs on:
 
 In a build without the join partition, JOIN_CTRL.ENABLE reads as zero and ignores writes, while JOIN_CTRL.PART is still stored.
 
-The interrupt output is a level. It is high while any ERROR_STATUS bit is set whose IRQ_ENABLE bit is also set.
+The interrupt output is a level. It is high while any ERROR_STATUS bit, or MAINT_STATUS.DONE, is set whose IRQ_ENABLE bit is also set.
+
+PIPE_REPLAYS counts the ops that the tag pipeline decided again because a change made by the op directly ahead of them reached them too late: a tag write to their set, a state change to their set that they could not merge, an occupancy change that moved a partition onto its maximum or minimum, a partition register write, or an MSHR, fill slot or WBB entry that they matched and that was freed in the meantime. Waits for a busy resource are not counted. The count is 32 bits wide, wraps, and is cleared by COUNTER_CLEAR like the partition counters. Under serialized traffic it stays zero.
 
 Error status
 ~~~~~~~~~~~~
@@ -159,6 +168,38 @@ Error status
 Writing 1 to a bit clears it, and writing 0 leaves it alone. Only byte lane 0 matters for the clear. An error reported in the same cycle as the clear wins, so the bit stays set and no error is lost.
 
 The failing line address is captured only when no ERROR_STATUS bit stays set, so it always belongs to the first error since the status was last cleared. If a write error and a fill error arrive in the same cycle, the write error's address is taken. For example, after a fill error at 0x1234_5680 and a later write error, ERROR_STATUS reads 0x3 and the address registers still read 0x1234_5680 until both bits are cleared.
+
+Maintenance engine
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 10 15 45
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x100
+     - MAINT_CMD
+     - RW
+     - 0x0
+     - Bits 1:0 OP and bits 5:4 SCOPE. A write starts a command, see below. Reads return the last command started.
+   * - 0x104
+     - MAINT_TARGET
+     - RW
+     - 0x0
+     - Bits 10:0 SET and bits 19:16 WAY name the line of a line command, and bits 27:24 PART the partition of a partition command. Only bits SET_W-1:0 of SET are used.
+   * - 0x108
+     - MAINT_STATUS
+     - RO, W1C
+     - 0x0
+     - Bit 0 BUSY (read only) is set while a command runs. Bit 1 DONE is set when a command completes, and bit 2 REFUSED when a start was refused. Writing 1 clears DONE or REFUSED.
+
+OP is 1 for clean, 2 for invalidate and 3 for flush, and SCOPE is 0 for one line (set and way), 1 for one partition and 2 for the whole slice. A write to MAINT_CMD with byte lane 0 enabled and OP not zero asks for a start. The start is refused when the init walk is still running, when a command is busy or when SCOPE is 3. A refused start sets REFUSED and changes nothing else, and MAINT_CMD keeps the command last started. An accepted start stores OP and SCOPE, takes MAINT_TARGET as it is at that moment, clears DONE and sets BUSY from the next cycle. When the command completes, BUSY clears and DONE is set in the same cycle. A write with OP zero does nothing. A write of 1 to DONE or REFUSED in the cycle in which the engine sets it leaves it set.
+
+The operation itself is described under Maintenance operations in the interface specification.
 
 Partition configuration
 ~~~~~~~~~~~~~~~~~~~~~~~

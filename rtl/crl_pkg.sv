@@ -292,6 +292,31 @@ package crl_pkg;
     part_t                        join_part;
   } config_t;
 
+  // Maintenance commands
+  typedef enum logic [1:0] {
+    MAINT_NONE,
+    MAINT_CLEAN,
+    MAINT_INVALIDATE,
+    MAINT_FLUSH
+  } maint_kind_e;
+
+  typedef enum logic [1:0] {
+    SCOPE_LINE,
+    SCOPE_PART,
+    SCOPE_ALL
+  } maint_scope_e;
+
+  // One visit of one set by the maintenance engine. Only lines in the listed ways are
+  // handled: every way at a set's first visit, one way for a line command, and after that
+  // the ways that the previous visit left.
+  typedef struct packed {
+    maint_kind_e  kind;
+    maint_scope_e scope;
+    set_t         set;
+    part_t        part;
+    way_mask_t    ways;
+  } maint_op_t;
+
   function automatic logic [BANK_W-1:0] bank_of(input set_t set);
     return set[BANK_W-1:0];
   endfunction
