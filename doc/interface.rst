@@ -780,7 +780,8 @@ Traffic goes on during the operation.
 * Lines already in the WBB when the command starts are written to memory as usual. Invalidate never
   discards a WBB entry.
 * While a clean or flush runs, a full-line write does not cancel a write-back waiting in the WBB.
-  The new line still allocates, and its own write-back later follows the old one.
+  It waits until that write-back has been sent and then allocates, so memory receives the old line
+  and later, when the new line is written back, the new one.
 * Completion is reported once the walk has ended and every WBB entry present at that moment has
   been written (its B has arrived). Memory then holds, for each line in scope, the value it had
   when its set was visited or a later one. After an invalidate or flush, a line in scope is in the
