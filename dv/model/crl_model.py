@@ -25,6 +25,7 @@ REG_COUNTER_CLEAR = 0x01C
 REG_ERROR_STATUS = 0x020
 REG_ERROR_ADDR_LO = 0x024
 REG_ERROR_ADDR_HI = 0x028
+REG_PIPE_REPLAYS = 0x02C
 REG_PART_CONFIG = 0x200
 REG_PART_COUNTERS = 0x400
 REG_PART_STRIDE = 0x20
@@ -39,7 +40,7 @@ REG_FB_COUNTS = 0x700
 REG_FB_COUNT_STRIDE = 0x10
 
 ID_VALUE = 0x4352_4C4C
-VERSION_VALUE = 0x0001_0000
+VERSION_VALUE = 0x0001_0001
 ERROR_WRITE = 1 << 0
 ERROR_FILL = 1 << 1
 
@@ -315,6 +316,8 @@ class SliceModel:
         self.irq_enable = 0
         self.error_status = 0
         self.error_addr = 0
+        # Replays depend on timing, so the model holds the serialized figure of zero
+        self.pipe_replays = 0
         self.predictor_counters = [0] * PREDICTOR_COUNTERS
         self.held = set()
         self.in_flight = {}
@@ -553,6 +556,8 @@ class SliceModel:
             return self.error_addr & 0xFFFF_FFFF
         if offset == REG_ERROR_ADDR_HI:
             return self.error_addr >> 32
+        if offset == REG_PIPE_REPLAYS:
+            return self.pipe_replays
 
         if REG_FB_INTERVAL <= offset < REG_FB_COUNTS + REG_FB_COUNT_STRIDE * CORES:
             return self.feedback_unit.read_reg(offset)
@@ -568,11 +573,13 @@ class SliceModel:
 
     def write_reg(self, offset, value, strb=0xF):
         offset &= 0xFFC
-        if offset in (REG_ID, REG_VERSION, REG_BUILD, REG_STATUS, REG_ERROR_ADDR_LO, REG_ERROR_ADDR_HI):
+        if offset in (REG_ID, REG_VERSION, REG_BUILD, REG_STATUS, REG_ERROR_ADDR_LO, REG_ERROR_ADDR_HI,
+                      REG_PIPE_REPLAYS):
             raise RegisterError(f"write to read-only register 0x{offset:03x}")
         if offset == REG_COUNTER_CLEAR:
             for counts in self.count:
                 counts.update(dict.fromkeys(COUNTER_NAMES, 0))
+            self.pipe_replays = 0
             return
         if offset == REG_ERROR_STATUS:
             if strb & 1:

@@ -176,6 +176,16 @@ def test_registers(model):
     assert model.read_reg(0x200) == 0xFF34
 
 
+def test_version_and_replay_count(model):
+    assert model.read_reg(0x004) == 0x0001_0001
+    assert model.read_reg(0x02C) == 0
+    with pytest.raises(RegisterError):
+        model.write_reg(0x02C, 1)
+    for offset in (0x030, 0x0FC, 0x10C, 0x1FC):
+        with pytest.raises(RegisterError):
+            model.read_reg(offset)
+
+
 # Insertion predictor
 
 SIGNATURE = 0x155

@@ -5,8 +5,11 @@ import cocotb
 from crl_env import Env
 from crl_model import RegisterError
 
-GLOBAL_OFFSETS = range(0x000, 0x02C, 4)
-READ_ONLY = (0x000, 0x004, 0x008, 0x00C, 0x024, 0x028)
+VERSION = 0x004
+PIPE_REPLAYS = 0x02C
+# VERSION and PIPE_REPLAYS changed with the current register map and have a test of their own
+GLOBAL_OFFSETS = [offset for offset in range(0x000, 0x030, 4) if offset not in (VERSION, PIPE_REPLAYS)]
+READ_ONLY = (0x000, 0x008, 0x00C, 0x024, 0x028)
 RW_GLOBALS = (0x010, 0x014, 0x018)
 COUNTER_CLEAR = 0x01C
 ERROR_STATUS = 0x020
@@ -17,8 +20,9 @@ PARTS = 16
 CONFIG_WORDS = 5
 COUNTER_WORDS = 5
 
-# Unmapped, maintenance, reserved partition words, feedback block and the top half
-REFUSED = (0x02C, 0x030, 0x0FC, 0x100, 0x180, 0x1FC, 0x214, 0x218, 0x21C, 0x3F4, 0x3FC,
+# Unmapped gaps, reserved partition words, feedback block and the top half. The maintenance
+# registers at 0x100 to 0x108 have tests of their own.
+REFUSED = (0x030, 0x080, 0x0FC, 0x10C, 0x180, 0x1FC, 0x214, 0x218, 0x21C, 0x3F4, 0x3FC,
            0x414, 0x418, 0x5FC, 0x600, 0x6A0, 0x7FC, 0x800, 0xA04, 0xFFC)
 
 
@@ -84,5 +88,18 @@ async def test_register_map(dut):
     await write(env, ERROR_STATUS, 0x3, strb=0xE)
     await write(env, ERROR_STATUS, 0x3)
     for offset in (COUNTER_CLEAR, ERROR_STATUS):
+        await expect_read(env, offset)
+    env.finish()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_version_and_replay_count(dut):
+    env = Env(dut)
+    await env.start()
+    for offset in (VERSION, PIPE_REPLAYS):
+        await expect_read(env, offset)
+        await write(env, offset, env.rng.getrandbits(32))
+        await expect_read(env, offset)
+    for offset in (0x030, 0x0FC, 0x10C):
         await expect_read(env, offset)
     env.finish()
