@@ -31,6 +31,22 @@ REVIEW_CASES = [
     "R-3 full write",
     "secondary miss in WBB",
     "demand hit on in-flight prefetch",
+    "TP-1 distance 1",
+    "TP-1 distance 2",
+    "TP-1 distance 3",
+    "TP-1 distance 4",
+    "TP-2 hit distance 1",
+    "TP-2 hit distance 2",
+    "TP-2 hit distance 3",
+    "TP-2 hit distance 4",
+    "TP-2 error fill invalidate",
+    "TP-2 maintenance clean",
+    "TP-3 read then write",
+    "TP-3 write then read",
+    "TP-4 maximum",
+    "TP-4 way mask",
+    "TP-5 error fill invalidate",
+    "replays counted",
 ]
 DR3_KINDS = ["read", "partial", "full"]
 PROTOCOL_CASES = [
