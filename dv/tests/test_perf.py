@@ -8,11 +8,12 @@ from crl_env import FULL_STRB, Env, random_line_data, user_bits
 
 HIT_RATE_TARGET = 0.85
 HIT_LATENCY_TARGET = 10
+# 240 ns of memory at 425 MHz
 MEMORY_LATENCY = 102
-# An MSHR is held for the memory latency plus three cycles, and the plan gives the
-# resulting streaming rate as 0.46 lines per cycle.
+# The design holds an MSHR for the memory latency plus three cycles.
 HOLD_TARGET = MEMORY_LATENCY + 3
-STREAM_TARGET = 0.46
+# 12.8 GB/s of 64-byte lines at 425 MHz
+STREAM_TARGET = 0.4706
 
 
 def resident_lines(env, count, per_set=8):
@@ -134,12 +135,12 @@ async def test_streaming_misses(dut):
     dut._log.info("streaming %.3f lines per cycle, MSHR hold %d cycles, ARID reuse min %d mean %.1f",
                   rate, hold, min(intervals), sum(intervals) / len(intervals))
     crl_cov.sample_review("DR-10 streaming")
-    env.record("streaming misses, lines per cycle", round(rate, 3), f">= {STREAM_TARGET}",
+    env.record("streaming misses, lines per cycle", round(rate, 4), f">= {STREAM_TARGET}",
                rate >= STREAM_TARGET)
     env.record("MSHR hold time, cycles", hold, f"<= {HOLD_TARGET}", hold <= HOLD_TARGET)
     env.record("MSHR reuse interval min, cycles", min(intervals))
     env.finish()
     if rate < STREAM_TARGET:
-        env.fail(f"streaming {rate:.3f} lines per cycle, target {STREAM_TARGET}")
+        env.fail(f"streaming {rate:.4f} lines per cycle, target {STREAM_TARGET}")
     if hold > HOLD_TARGET:
         env.fail(f"MSHR hold {hold} cycles, target {HOLD_TARGET}")
