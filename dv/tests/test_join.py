@@ -350,7 +350,7 @@ async def test_random_join_invariant(dut):
     # that did not allocate, so every cached one of them is a join line.
     sets = rng.sample(range(env.build.sets), 3)
     capacity = join_width * len(sets)
-    join_pool = [env.build.line_of(set_index, 0x2000 + index) for set_index in sets for index in range(8)]
+    join_pool = [env.build.line_of(set_index, 0x8000 + index) for set_index in sets for index in range(8)]
     pools = {part: [env.build.line_of(sets[index % 3], 0x1000 * (part + 1) + index) for index in range(size)]
              for part, size in ((0, 24), (1, 16), (2, 12), (3, 16))}
     for line in join_pool + [line for pool in pools.values() for line in pool]:
