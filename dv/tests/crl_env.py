@@ -66,7 +66,7 @@ class CheckError(AssertionError):
 
 # The slice does not hook the insertion predictor up yet (the specification lists it with the
 # features not yet implemented), so the model of every build inserts at RRPV 2 until it does.
-# The predictor's own tests still expect it and fail until then.
+# The predictor's own tests ask for the predictor in the model and fail until then.
 PREDICTOR_IN_SLICE = False
 
 
@@ -101,14 +101,16 @@ class Build:
     def set_of(self, addr):
         return (addr >> 6) & (self.sets - 1)
 
-    def make_model(self):
+    def make_model(self, predictor_active=None):
         from crl_model import SliceModel
 
+        if predictor_active is None:
+            predictor_active = PREDICTOR_IN_SLICE
         return SliceModel(
             sets=self.sets,
             mshrs=self.mshrs,
             predictor=self.predictor,
-            predictor_active=self.predictor and PREDICTOR_IN_SLICE,
+            predictor_active=self.predictor and predictor_active,
             join=self.join,
             feedback=self.feedback,
         )
@@ -499,7 +501,7 @@ class Scoreboard:
 
 
 class Env:
-    def __init__(self, dut, latency=20, model=True):
+    def __init__(self, dut, latency=20, model=True, predictor_active=None):
         self.dut = dut
         self.build = Build(dut)
         self.clock = dut.clk
@@ -524,7 +526,7 @@ class Env:
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), self.clock)
         self.apb.exception_enabled = False
         self.sb = Scoreboard(self)
-        self.model = self.build.make_model() if model else None
+        self.model = self.build.make_model(predictor_active) if model else None
         self.sb.model = self.model
         for name in list(logging.root.manager.loggerDict):
             if name.startswith("cocotb.crl_tb_top") or name.startswith("cocotb.apb"):

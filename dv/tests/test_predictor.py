@@ -55,7 +55,7 @@ async def fill_and_reuse(env, lines, user):
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_scan_after_training(dut):
-    env = Env(dut)
+    env = Env(dut, predictor_active=True)
     await env.start()
     predictor = env.build.predictor
     hot = user_bits(part=1, core=1, signature=0x011)
@@ -83,7 +83,7 @@ async def test_scan_after_training(dut):
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_no_cross_training(dut):
-    env = Env(dut)
+    env = Env(dut, predictor_active=True)
     await env.start()
     predictor = env.build.predictor
     shared = 0x2345
@@ -116,7 +116,7 @@ async def test_no_cross_training(dut):
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_unused_eviction_decrements(dut):
-    env = Env(dut)
+    env = Env(dut, predictor_active=True)
     await env.start()
     predictor = env.build.predictor
     user = user_bits(part=3, core=3, signature=0x1A5)
@@ -141,7 +141,7 @@ async def test_unused_eviction_decrements(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_random_serial_predictor(dut):
-    env = Env(dut)
+    env = Env(dut, predictor_active=True)
     await env.start()
     rng = random.Random(env.build.seed * 1000 + 23)
     signatures = [0x0001, 0x0401, 0x1234, 0x3FFF]
