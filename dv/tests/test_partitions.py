@@ -260,10 +260,13 @@ async def test_stash_hit_keeps_owner(dut):
     await serial_op(env, "read", lines[2], user=user_bits(part=2))
     await check_counters(env, parts)
 
-    # Partition 1 refills its ways until both lines leave, charged to partition 1.
+    # Partition 1 refills its ways until both lines leave, charged to partition 1. Each newcomer
+    # is read twice, because a trained predictor inserts it distant and the next miss would
+    # take it again.
     for line in preload_lines(env, 33, range(0x10, 0x20)):
         if all(env.model.line_state(old) is None for old in lines[:2]):
             break
+        await serial_op(env, "read", line, user=owner)
         await serial_op(env, "read", line, user=owner)
     else:
         env.fail("model: partition 1's lines never left its ways")
