@@ -3,7 +3,8 @@ Design review
 
 Before the RTL was written, the plan was given to reviewers who had no part in it, with only the
 requirements and the plan. They worked concrete cases through it and reported the faults they could
-show. A second reading of the plan added cases R-1 to R-4. Each row gives the failing case, its
+show. A second reading of the plan added cases R-1 to R-4, and the move of the victim choice to T2
+added TP-1 to TP-5. Each row gives the failing case, its
 severity, the fix now in the design (or the reason for none), and the test or run that covers it.
 Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs are ``make model``.
 
@@ -151,3 +152,35 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
      - critical
      - T3 checks the fill-slot mask again against the status of its own cycle.
      - ``test_pm3_replay_when_last_fill_frees``, pipeline model
+   * - TP-1
+     - A write hit to way 7 of a set is at T3 while a miss to the set is at T0, with two ops of
+       other sets between. If only T2 takes the T4 write, the miss sees way 7 clean and drops it.
+     - critical
+     - T0, T1 and T2 each take the T4 tag and state write of their set.
+     - ``test_tp1_write_hit_then_same_set_miss``
+   * - TP-2
+     - A partial write hit sets way 3 dirty at T3 while a maintenance clean, an error-fill
+       invalidate or a hit of the set is in T2. The younger op writes back the state word with
+       way 3 clean, and the write is lost later.
+     - critical
+     - T3 checks the op directly ahead and replays the younger op.
+     - ``test_tp2_write_hit_ahead_of_hit_and_error_invalidate``,
+       ``test_tp2_write_hit_ahead_of_maintenance_clean`` (fails until maintenance is built)
+   * - TP-3
+     - A read matches fill slot f, and f frees and wakes its waiters in the same cycle, before the
+       read waits. The read and every later request to its line hang.
+     - critical
+     - A lookup that matched a slot freed meanwhile replays.
+     - ``test_tp3_requests_around_fill_slot_release``
+   * - TP-4
+     - An op picks an invalid way while an APB write lowers its partition's maximum to the
+       occupancy, and allocates above the new maximum. A way mask write slips through the same way.
+     - major
+     - A partition register write replays the op at T3.
+     - ``test_tp4_limit_and_mask_writes_around_allocation``
+   * - TP-5
+     - An invalidate brings partition q to its minimum while an op of another set picks a line of
+       q, so q drops below its minimum.
+     - major
+     - An occupancy change onto a minimum or maximum replays the op behind it.
+     - ``test_tp5_invalidate_ahead_of_allocation_at_minimum``
