@@ -18,7 +18,8 @@ Missed targets
      - reason
    * - Streaming misses with a 102-cycle memory (``test_perf.test_streaming_misses``, default and
        lean builds)
-     - 0.439 lines per cycle against 0.47 (12.8 GB/s), with MSHRs held 105 cycles, ``make test``
+     - 0.4393 lines per cycle against 0.4706 (12.8 GB/s at 425 MHz), with MSHRs held 105 cycles,
+       default build, ``make test``
      - An MSHR is held for the memory latency plus four cycles (AR output register, R input
        register and two cycles from fill beat to hand-over), so 48 MSHRs give 48 / 106 lines per
        cycle at best, and the reuse of a freed MSHR costs a little more. Even three cycles would
@@ -41,11 +42,13 @@ Features not complete
      - state
    * - Join partition
      - Not built. ``JOIN_EN`` has no effect and ``join_build`` is ignored, so the four
-       ``test_join`` tests of the default build fail.
+       ``test_join`` tests and ``test_random.test_random_pipeline_hazards_with_join`` of the
+       default build fail.
    * - Insertion predictor
      - ``crl_predictor`` is built and passes its own testbench (``dv/unit/predictor``), but the tag
-       pipeline does not use it, so every build inserts at RRPV 2 and the four ``test_predictor``
-       tests of the default build fail.
+       pipeline does not use it, so every build inserts at RRPV 2. The four ``test_predictor``
+       tests of the default build compare the slice with a model that uses the predictor, and they
+       fail on the first victim that differs.
    * - Prefetch feedback
      - ``crl_feedback``, its registers and the throttle sideband are in the slice and the unit
        meets the two-interval target in its own testbench (``dv/unit/feedback``), but the tag
@@ -53,7 +56,12 @@ Features not complete
        default build fail.
    * - Maintenance operations
      - Not built: clean, invalidate and flush, their registers, and the review cases that depend on
-       them (DR-5, DR-11, DR-13, R-2, R-4).
+       them (DR-5, DR-11, DR-13, R-2, R-4). ``test_review.test_tp2_write_hit_ahead_of_maintenance_clean``
+       fails on every build because the maintenance registers answer PSLVERR.
+   * - Replay count and register map version
+     - VERSION still reads 0x0001_0000 and PIPE_REPLAYS (0x02C) answers PSLVERR, so
+       ``test_coverage_regs.test_version_and_replay_count`` (default and lean) and
+       ``test_review.test_pipe_replays_counted`` (every build) fail.
    * - Layout (``make pnr``)
      - Not built, so there is no routed netlist, hold timing, equivalence check or gate-level run.
 
@@ -76,6 +84,14 @@ Verification gaps
 - The isolation target is measured on the 256-set build (``make isolation``), because four slice
   capacities at full size take over half an hour in the simulator. Its MSHR wait is taken from the
   upstream AR to the downstream AR, an upper bound on the specified wait.
+- Victims are exact only under serialized traffic, so the TP-1 test counts its case as reached
+  when the written line left the cache and checks the data. On the landed RTL the miss one cycle
+  behind the write hit takes another way, and the case is reached at distances 2 to 4.
+- The TP-4 and TP-5 races are free at the ports. A request accepted around a setting write may see
+  either setting, and an allocation that races an invalidate may be ordered before it, which leaves
+  the same counts as the faulty order. The tests therefore check exact outcomes only for requests
+  accepted after the write's access phase, or after a read has shown the partition on its minimum,
+  and otherwise only that each outcome fits one of the two orders.
 - The protocol models leave out error fills, maintenance, partitions beyond a requester with no
   allocatable way, replacement, and more than one set or bank.
 

@@ -225,6 +225,48 @@ target, the error write-through data and the AR order are not checked, and the t
 banks and WBB around these units are not part of any proof. Progress of a fill slot after
 hand-over depends on the ready inputs and is not bounded.
 
+Tag pipeline hazard tests
+-------------------------
+
+The victim choice sits at T2, so every younger op of a set must take the T4 write of the op ahead
+and T3 must replay the op directly behind when the change came too late. These top-level tests
+place requests on exact cycles and check data against the model, memory after the set has been
+forced out by sixteen held misses, and the partition limits. Where the specification leaves the
+order of a race free, they check only that each outcome fits one of the legal orders.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Test
+     - Reaches
+   * - ``test_review.test_tp1_write_hit_then_same_set_miss``
+     - A full or partial write hit to way 7, then a miss of a partition that may only take ways 7
+       to 15, 1 to 4 cycles later with hits of another set between
+   * - ``test_review.test_tp2_write_hit_ahead_of_hit_and_error_invalidate``
+     - A partial write hit to way 3, then a hit of the set, or the invalidate of a failed fill of
+       the set in each cycle around its fill beat
+   * - ``test_review.test_tp2_write_hit_ahead_of_maintenance_clean``
+     - A partial write hit to a dirty line in each cycle around a line clean of it
+   * - ``test_review.test_tp3_requests_around_fill_slot_release``
+     - A read and a partial write of a missing line in consecutive cycles, swept from 4 cycles
+       before to 18 cycles after its fill beat, with a fixed memory latency
+   * - ``test_review.test_tp4_limit_and_mask_writes_around_allocation``
+     - MAX_LINES lowered to the occupancy, or WAY_MASK moved, in each cycle around six write misses
+   * - ``test_review.test_tp5_invalidate_ahead_of_allocation_at_minimum``
+     - An allocation that may only evict a line of a partition one above its minimum, swept around
+       the invalidate of that partition's failed fill
+   * - ``test_review.test_pipe_replays_counted``
+     - PIPE_REPLAYS at zero after serialized traffic, counting four back-to-back misses to one set,
+       and cleared by COUNTER_CLEAR
+   * - ``test_random.test_random_pipeline_hazards``
+     - Bursts of two to five ops to one set, partitions at their maximum and minimum, and setting
+       writes under traffic, with the occupancy limits polled throughout
+   * - ``test_random.test_random_pipeline_hazards_with_join``
+     - The same with join builds, checking that the join partition never loses a line
+   * - ``test_coverage_regs.test_version_and_replay_count``
+     - VERSION and PIPE_REPLAYS, and the unmapped words around them
+
 Coverage
 --------
 
