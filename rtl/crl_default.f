@@ -21,5 +21,6 @@ crl_wbb.sv
 crl_read_tracker.sv
 crl_responses.sv
 crl_regs.sv
+crl_maint.sv
 crl_feedback.sv
 crl_llc_slice.sv

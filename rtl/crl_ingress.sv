@@ -66,6 +66,9 @@ module crl_ingress
     input  logic        i_result_valid,
     input  t3_result_t  i_result,
 
+    // Writes without a final outcome, for the maintenance start
+    output logic [TABLE_ENTRIES-1:0] o_write_entries,
+
     // Wake events and allocation flags
     input logic [      MSHRS-1:0] i_mshr_freed,
     input logic [      PARTS-1:0] i_mshr_demand_ok,
@@ -468,6 +471,14 @@ module crl_ingress
         WAIT_BANK: woken[i] = bank_freed_r[index_now[i][BANK_W-1:0]];
         default: woken[i] = 1'b0;
       endcase
+    end
+  end
+
+  // An entry whose result is being applied is left out, because the tag pipeline reported
+  // that result a cycle earlier
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      o_write_entries[i] = valid_r[i] && (op_r[i].kind == REQ_WRITE) && !finish_onehot[i];
     end
   end
 

@@ -1,4 +1,5 @@
-// Corrie-LLC slice top: ingress, tag pipeline, MSHR file, data banks, WBB, responses and registers
+// Corrie-LLC slice top: ingress, tag pipeline, MSHR file, data banks, WBB, responses, registers and
+// the maintenance engine
 module crl_llc_slice
   import crl_pkg::*;
 #(
@@ -127,93 +128,115 @@ module crl_llc_slice
 );
 
   // Configuration and init walk
-  config_t                            config_q;
-  logic                               init_done;
+  config_t                              config_q;
+  logic                                 init_done;
 
   // Ingress and tag pipeline
-  logic                               grant;
-  logic                               issue_valid;
-  issue_op_t                          issue_op;
-  logic                               wdata_rd_en;
-  table_idx_t                         wdata_rd_entry;
-  write_line_t                        wdata;
-  logic                               result_valid;
-  t3_result_t                         result;
+  logic                                 grant;
+  logic                                 issue_valid;
+  issue_op_t                            issue_op;
+  logic                                 wdata_rd_en;
+  table_idx_t                           wdata_rd_entry;
+  write_line_t                          wdata;
+  logic                                 result_valid;
+  t3_result_t                           result;
 
   // Read tracker
-  logic                               tracker_alloc_valid;
-  tracker_alloc_t                     tracker_alloc;
-  tracker_idx_t                       tracker_free_index;
-  logic             [      PARTS-1:0] tracker_part_ok;
-  logic                               prefetch_ack_valid;
-  tracker_idx_t                       prefetch_ack_tracker;
+  logic                                 tracker_alloc_valid;
+  tracker_alloc_t                       tracker_alloc;
+  tracker_idx_t                         tracker_free_index;
+  logic             [        PARTS-1:0] tracker_part_ok;
+  logic                                 prefetch_ack_valid;
+  tracker_idx_t                         prefetch_ack_tracker;
 
   // MSHR file
-  logic                               mshr_cmd_valid;
-  mshr_cmd_t                          mshr_cmd;
-  mshr_status_t                       mshr_status          [      MSHRS];
-  logic                               mshr_free_any;
-  mshr_idx_t                          mshr_free_index;
-  logic             [      PARTS-1:0] mshr_demand_ok;
-  logic             [      PARTS-1:0] mshr_prefetch_ok;
-  logic             [      MSHRS-1:0] mshr_freed;
-  fill_status_t                       fill_status          [ FILL_SLOTS];
-  logic             [ FILL_SLOTS-1:0] fill_freed;
-  logic                               inval_valid;
-  invalidate_req_t                    inval;
-  logic                               inval_ready;
-  logic                               inval_done_valid;
-  fill_idx_t                          inval_done_slot;
-  logic                               fill_error_valid;
-  line_addr_t                         fill_error_line;
+  logic                                 mshr_cmd_valid;
+  mshr_cmd_t                            mshr_cmd;
+  mshr_status_t                         mshr_status          [      MSHRS];
+  logic                                 mshr_free_any;
+  mshr_idx_t                            mshr_free_index;
+  logic             [        PARTS-1:0] mshr_demand_ok;
+  logic             [        PARTS-1:0] mshr_prefetch_ok;
+  logic             [        MSHRS-1:0] mshr_freed;
+  fill_status_t                         fill_status          [ FILL_SLOTS];
+  logic             [   FILL_SLOTS-1:0] fill_freed;
+  logic                                 inval_valid;
+  invalidate_req_t                      inval;
+  logic                                 inval_ready;
+  logic                                 inval_done_valid;
+  fill_idx_t                            inval_done_slot;
+  logic                                 fill_error_valid;
+  line_addr_t                           fill_error_line;
 
   // Data banks
-  logic                               bank_req_valid;
-  bank_req_t                          bank_req;
-  logic             [      BANKS-1:0] bank_space;
-  logic             [      BANKS-1:0] bank_freed;
-  logic             [      BANKS-1:0] marker_valid;
-  mshr_idx_t                          marker_mshr          [      BANKS];
-  logic             [ FILL_SLOTS-1:0] fill_wr_valid;
-  fill_write_t                        fill_wr              [ FILL_SLOTS];
-  logic             [ FILL_SLOTS-1:0] fill_wr_ready;
-  logic                               victim_valid;
-  victim_data_t                       victim;
-  logic                               victim_ready;
+  logic                                 bank_req_valid;
+  bank_req_t                            bank_req;
+  logic             [        BANKS-1:0] bank_space;
+  logic             [        BANKS-1:0] bank_freed;
+  logic             [        BANKS-1:0] marker_valid;
+  mshr_idx_t                            marker_mshr          [      BANKS];
+  logic             [   FILL_SLOTS-1:0] fill_wr_valid;
+  fill_write_t                          fill_wr              [ FILL_SLOTS];
+  logic             [   FILL_SLOTS-1:0] fill_wr_ready;
+  logic                                 victim_valid;
+  victim_data_t                         victim;
+  logic                                 victim_ready;
 
   // WBB
-  logic                               wbb_cmd_valid;
-  wbb_cmd_t                           wbb_cmd;
-  wbb_status_t                        wbb_status           [WBB_ENTRIES];
-  logic                               wbb_free_any;
-  wbb_idx_t                           wbb_free_index;
-  logic             [      PARTS-1:0] wbb_part_ok;
-  logic             [WBB_ENTRIES-1:0] wbb_wake;
-  logic             [WBB_ENTRIES-1:0] wbb_freed;
-  logic                               write_through_valid;
-  write_through_t                     write_through;
-  logic                               write_through_ready;
-  logic                               write_error_valid;
-  line_addr_t                         write_error_line;
+  logic                                 wbb_cmd_valid;
+  wbb_cmd_t                             wbb_cmd;
+  wbb_status_t                          wbb_status           [WBB_ENTRIES];
+  logic                                 wbb_free_any;
+  wbb_idx_t                             wbb_free_index;
+  logic             [        PARTS-1:0] wbb_part_ok;
+  logic             [  WBB_ENTRIES-1:0] wbb_wake;
+  logic             [  WBB_ENTRIES-1:0] wbb_freed;
+  logic                                 write_through_valid;
+  write_through_t                       write_through;
+  logic                                 write_through_ready;
+  logic                                 write_error_valid;
+  line_addr_t                           write_error_line;
 
   // Read data into the responses
-  logic                               bank_rdata_valid;
-  read_data_t                         bank_rdata;
-  logic                               bank_rdata_ready;
-  logic                               fill_rdata_valid;
-  read_data_t                         fill_rdata;
-  logic                               fill_rdata_ready;
-  logic                               wbb_rdata_valid;
-  read_data_t                         wbb_rdata;
-  logic                               wbb_rdata_ready;
+  logic                                 bank_rdata_valid;
+  read_data_t                           bank_rdata;
+  logic                                 bank_rdata_ready;
+  logic                                 fill_rdata_valid;
+  read_data_t                           fill_rdata;
+  logic                                 fill_rdata_ready;
+  logic                                 wbb_rdata_valid;
+  read_data_t                           wbb_rdata;
+  logic                                 wbb_rdata_ready;
 
   // Statistics
-  stat_event_t                        stat;
-  occupancy_t                         occupancy            [      PARTS];
+  stat_event_t                          stat;
+  occupancy_t                           occupancy            [      PARTS];
 
   // Prefetch feedback
-  feedback_config_t                   feedback_config;
-  feedback_status_t                   feedback_status      [      CORES];
+  feedback_config_t                     feedback_config;
+  feedback_status_t                     feedback_status      [      CORES];
+
+  // Maintenance
+  logic                                 maint_start;
+  maint_kind_e                          maint_kind;
+  maint_scope_e                         maint_scope;
+  set_t                                 maint_set;
+  way_t                                 maint_way;
+  part_t                                maint_part;
+  logic                                 maint_busy;
+  logic                                 maint_complete;
+  logic             [TABLE_ENTRIES-1:0] write_entries;
+  logic                                 maint_grant;
+  logic                                 maint_done_valid;
+  way_mask_t                            maint_remaining;
+  logic                                 replay_event;
+
+  // The tag pipeline does not take maintenance ops yet
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                 maint_valid;
+  maint_op_t                            maint_op;
+  logic                                 maint_keep_wbb;
+  // verilator lint_on UNUSEDSIGNAL
 
   crl_ingress #(
       .MSHRS(MSHRS)
@@ -255,6 +278,7 @@ module crl_llc_slice
       .o_wdata              (wdata),
       .i_result_valid       (result_valid),
       .i_result             (result),
+      .o_write_entries      (write_entries),
       .i_mshr_freed         (mshr_freed),
       .i_mshr_demand_ok     (mshr_demand_ok),
       .i_wbb_wake           (wbb_wake),
@@ -472,8 +496,49 @@ module crl_llc_slice
       .i_fill_error_line (fill_error_line),
       .o_feedback_config (feedback_config),
       .i_feedback_status (feedback_status),
+      .i_replay_event    (replay_event),
+      .o_maint_start     (maint_start),
+      .o_maint_kind      (maint_kind),
+      .o_maint_scope     (maint_scope),
+      .o_maint_set       (maint_set),
+      .o_maint_way       (maint_way),
+      .o_maint_part      (maint_part),
+      .i_maint_busy      (maint_busy),
+      .i_maint_complete  (maint_complete),
       .o_irq             (o_irq)
   );
+
+  crl_maint #(
+      .SETS(SETS)
+  ) u_maint (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_start           (maint_start),
+      .i_kind            (maint_kind),
+      .i_scope           (maint_scope),
+      .i_set             (maint_set),
+      .i_way             (maint_way),
+      .i_part            (maint_part),
+      .o_busy            (maint_busy),
+      .o_complete        (maint_complete),
+      .i_write_entries   (write_entries),
+      .i_result_valid    (result_valid),
+      .i_result          (result),
+      .o_maint_valid     (maint_valid),
+      .o_maint_op        (maint_op),
+      .i_maint_grant     (maint_grant),
+      .i_maint_done_valid(maint_done_valid),
+      .i_maint_remaining (maint_remaining),
+      .o_maint_keep_wbb  (maint_keep_wbb),
+      .i_wbb_status      (wbb_status)
+  );
+
+  // Until the tag pipeline takes maintenance ops, a started command waits for a grant and
+  // stays busy. No replay is counted either.
+  assign maint_grant = 1'b0;
+  assign maint_done_valid = 1'b0;
+  assign maint_remaining = '0;
+  assign replay_event = 1'b0;
 
   // Feedback events are not produced by the tag pipeline yet
   crl_feedback #(

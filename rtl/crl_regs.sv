@@ -1,4 +1,4 @@
-// APB4 register file of the slice: configuration, counters and error status.
+// APB4 register file of the slice: configuration, counters, error status and maintenance commands.
 // Every access takes one setup and one access cycle with no wait state. The address is
 // decoded in the setup cycle, where read data and the error response are registered, and a
 // write lands at the end of the access cycle. Statistics events are registered once before
@@ -39,6 +39,17 @@ module crl_regs
     input logic             i_fill_error,
     input line_addr_t       i_fill_error_line,
     input feedback_status_t i_feedback_status [CORES],
+    input logic             i_replay_event,
+
+    // Maintenance engine
+    output logic         o_maint_start,
+    output maint_kind_e  o_maint_kind,
+    output maint_scope_e o_maint_scope,
+    output set_t         o_maint_set,
+    output way_t         o_maint_way,
+    output part_t        o_maint_part,
+    input  logic         i_maint_busy,
+    input  logic         i_maint_complete,
 
     output logic o_irq
 );
@@ -47,9 +58,9 @@ module crl_regs
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned WEIGHT_W = 4;
   localparam int unsigned ERROR_W = 2;
+  localparam int unsigned IRQ_W = ERROR_W + 1;
 
-  // Address map. Offsets 0x100 to 0x1ff are kept for maintenance and answer PSLVERR until
-  // those registers exist.
+  // Address map
   localparam logic [2:0] REGION_GLOBAL = 3'd0;
   localparam logic [2:0] REGION_PART_CONFIG = 3'd1;
   localparam logic [2:0] REGION_PART_STAT = 3'd2;
@@ -66,6 +77,17 @@ module crl_regs
   localparam logic [5:0] GLOBAL_ERROR = 6'h08;
   localparam logic [5:0] GLOBAL_ERROR_ADDR_LO = 6'h09;
   localparam logic [5:0] GLOBAL_ERROR_ADDR_HI = 6'h0a;
+  localparam logic [5:0] GLOBAL_PIPE_REPLAYS = 6'h0b;
+
+  // Maintenance block at 0x100
+  localparam logic [5:0] MAINT_CMD = 6'h00;
+  localparam logic [5:0] MAINT_TARGET = 6'h01;
+  localparam logic [5:0] MAINT_STATUS = 6'h02;
+
+  localparam int unsigned TARGET_WAY_LSB = 16;
+  localparam int unsigned TARGET_PART_LSB = 24;
+  localparam int unsigned CMD_SCOPE_LSB = 4;
+  localparam logic [1:0] SCOPE_RESERVED = 2'd3;
 
   localparam logic [2:0] PART_WAY_MASK = 3'd0;
   localparam logic [2:0] PART_MIN_LINES = 3'd1;
@@ -103,7 +125,7 @@ module crl_regs
 
   // Constant registers
   localparam logic [WORD_W-1:0] ID_VALUE = 32'h4352_4c4c;
-  localparam logic [WORD_W-1:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [WORD_W-1:0] VERSION_VALUE = 32'h0001_0001;
   localparam logic [4:0] SET_BITS = 5'($clog2(SETS));
   localparam logic [6:0] MSHR_COUNT = 7'(MSHRS);
   localparam logic [WORD_W-1:0] BUILD_VALUE = {
@@ -124,6 +146,7 @@ module crl_regs
   // Decoded address
   logic             [            2:0] region;
   logic             [            5:0] global_word;
+  logic                               maint_sel;
   part_t                              part_sel;
   logic             [            2:0] part_word;
   logic                               addr_valid;
@@ -132,6 +155,7 @@ module crl_regs
   logic             [     WORD_W-1:0] write_mask;
   logic             [     WORD_W-1:0] write_word;
   logic                               global_write;
+  logic                               maint_write;
   logic                               part_write;
   logic             [            1:0] feedback_block;
   logic             [            3:0] feedback_word;
@@ -147,15 +171,15 @@ module crl_regs
   logic                               pslverr_r;
 
   // Configuration registers
-  way_mask_t                          way_mask_r     [      PARTS];
-  occupancy_t                         min_lines_r    [      PARTS];
-  occupancy_t                         max_lines_r    [      PARTS];
-  mshr_idx_t                          mshr_reserve_r [      PARTS];
-  logic             [   WEIGHT_W-1:0] weight_r       [      PARTS];
+  way_mask_t                          way_mask_r      [      PARTS];
+  occupancy_t                         min_lines_r     [      PARTS];
+  occupancy_t                         max_lines_r     [      PARTS];
+  mshr_idx_t                          mshr_reserve_r  [      PARTS];
+  logic             [   WEIGHT_W-1:0] weight_r        [      PARTS];
   part_t                              stash_part_r;
   logic                               join_enable_r;
   part_t                              join_part_r;
-  logic             [    ERROR_W-1:0] irq_enable_r;
+  logic             [      IRQ_W-1:0] irq_enable_r;
   feedback_config_t                   feedback_r;
 
   // Error capture
@@ -166,16 +190,32 @@ module crl_regs
   line_addr_t                         error_line_r;
   logic             [     ADDR_W-1:0] error_addr;
 
+  // Maintenance command and status
+  maint_kind_e                        cmd_kind_r;
+  maint_scope_e                       cmd_scope_r;
+  set_t                               target_set_r;
+  way_t                               target_way_r;
+  part_t                              target_part_r;
+  logic                               maint_request;
+  logic                               maint_accept;
+  logic                               maint_done_r;
+  logic                               maint_refused_r;
+  logic                               done_clear;
+  logic                               refused_clear;
+
   // Counters
+  logic                               replay_r;
+  logic             [    COUNT_W-1:0] replay_count_r;
   stat_event_t                        stat_r;
   logic             [COUNT_KINDS-1:0] stat_kinds;
   logic                               counter_clear;
-  logic             [    COUNT_W-1:0] count_r        [COUNT_KINDS] [PARTS];
-  logic             [    COUNT_W-1:0] count_next     [COUNT_KINDS];
+  logic             [    COUNT_W-1:0] count_r         [COUNT_KINDS] [PARTS];
+  logic             [    COUNT_W-1:0] count_next      [COUNT_KINDS];
 
   // Address decode
   assign region = i_apb_paddr[11:9];
   assign global_word = i_apb_paddr[7:2];
+  assign maint_sel = i_apb_paddr[8];
   assign part_sel = i_apb_paddr[8:5];
   assign part_word = i_apb_paddr[4:2];
   assign feedback_block = i_apb_paddr[7:6];
@@ -189,8 +229,11 @@ module crl_regs
     addr_writable = 1'b0;
     unique case (region)
       REGION_GLOBAL: begin
-        if (i_apb_paddr[8] == 1'b0) begin
-          addr_valid = global_word <= GLOBAL_ERROR_ADDR_HI;
+        if (maint_sel) begin
+          addr_valid = global_word <= MAINT_STATUS;
+          addr_writable = addr_valid;
+        end else begin
+          addr_valid = global_word <= GLOBAL_PIPE_REPLAYS;
           addr_writable = global_word inside {GLOBAL_STASH, GLOBAL_JOIN, GLOBAL_IRQ_ENABLE,
                                               GLOBAL_COUNTER_CLEAR, GLOBAL_ERROR};
         end
@@ -224,23 +267,41 @@ module crl_regs
     read_value = '0;
     unique case (region)
       REGION_GLOBAL: begin
-        unique case (global_word)
-          GLOBAL_ID: read_value = ID_VALUE;
-          GLOBAL_VERSION: read_value = VERSION_VALUE;
-          GLOBAL_BUILD: read_value = BUILD_VALUE;
-          GLOBAL_STATUS: read_value[0] = i_init_done;
-          GLOBAL_STASH: read_value[PART_W-1:0] = stash_part_r;
-          GLOBAL_JOIN: begin
-            read_value[0] = join_enable_r;
-            read_value[4+:PART_W] = join_part_r;
-          end
-          GLOBAL_IRQ_ENABLE: read_value[ERROR_W-1:0] = irq_enable_r;
-          GLOBAL_ERROR: read_value[ERROR_W-1:0] = error_r;
-          GLOBAL_ERROR_ADDR_LO: read_value = error_addr[WORD_W-1:0];
-          GLOBAL_ERROR_ADDR_HI: read_value[ADDR_W-WORD_W-1:0] = error_addr[ADDR_W-1:WORD_W];
-          default: begin
-          end
-        endcase
+        if (maint_sel) begin
+          unique case (global_word)
+            MAINT_CMD: begin
+              read_value[1:0] = cmd_kind_r;
+              read_value[CMD_SCOPE_LSB+:2] = cmd_scope_r;
+            end
+            MAINT_TARGET: begin
+              read_value[MAX_SET_W-1:0] = target_set_r;
+              read_value[TARGET_WAY_LSB+:WAY_W] = target_way_r;
+              read_value[TARGET_PART_LSB+:PART_W] = target_part_r;
+            end
+            MAINT_STATUS: read_value[2:0] = {maint_refused_r, maint_done_r, i_maint_busy};
+            default: begin
+            end
+          endcase
+        end else begin
+          unique case (global_word)
+            GLOBAL_ID: read_value = ID_VALUE;
+            GLOBAL_VERSION: read_value = VERSION_VALUE;
+            GLOBAL_BUILD: read_value = BUILD_VALUE;
+            GLOBAL_STATUS: read_value[0] = i_init_done;
+            GLOBAL_STASH: read_value[PART_W-1:0] = stash_part_r;
+            GLOBAL_JOIN: begin
+              read_value[0] = join_enable_r;
+              read_value[4+:PART_W] = join_part_r;
+            end
+            GLOBAL_IRQ_ENABLE: read_value[IRQ_W-1:0] = irq_enable_r;
+            GLOBAL_ERROR: read_value[ERROR_W-1:0] = error_r;
+            GLOBAL_ERROR_ADDR_LO: read_value = error_addr[WORD_W-1:0];
+            GLOBAL_ERROR_ADDR_HI: read_value[ADDR_W-WORD_W-1:0] = error_addr[ADDR_W-1:WORD_W];
+            GLOBAL_PIPE_REPLAYS: read_value = replay_count_r;
+            default: begin
+            end
+          endcase
+        end
       end
       REGION_PART_CONFIG: begin
         unique case (part_word)
@@ -325,7 +386,7 @@ module crl_regs
   assign write_word = (read_value & ~write_mask) | (i_apb_pwdata & write_mask);
 
   // Global registers
-  assign global_write = write_access && region == REGION_GLOBAL;
+  assign global_write = write_access && region == REGION_GLOBAL && !maint_sel;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -343,7 +404,7 @@ module crl_regs
         join_part_r   <= write_word[4+:PART_W];
       end
       if (global_word == GLOBAL_IRQ_ENABLE) begin
-        irq_enable_r <= write_word[ERROR_W-1:0];
+        irq_enable_r <= write_word[IRQ_W-1:0];
       end
     end
   end
@@ -437,7 +498,76 @@ module crl_regs
     end
   end
 
-  assign o_irq = |(error_r & irq_enable_r);
+  // Maintenance start. Both command fields sit in byte lane 0, so a write without that lane
+  // asks for nothing.
+  assign maint_write = write_access && region == REGION_GLOBAL && maint_sel;
+  assign maint_request = maint_write && global_word == MAINT_CMD && i_apb_pstrb[0] &&
+      i_apb_pwdata[1:0] != MAINT_NONE;
+  assign maint_accept = maint_request && i_init_done && !i_maint_busy &&
+      i_apb_pwdata[CMD_SCOPE_LSB+:2] != SCOPE_RESERVED;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_kind_r    <= MAINT_NONE;
+      cmd_scope_r   <= SCOPE_LINE;
+      target_set_r  <= '0;
+      target_way_r  <= '0;
+      target_part_r <= '0;
+    end else if (maint_write) begin
+      if (maint_accept) begin
+        cmd_kind_r  <= maint_kind_e'(i_apb_pwdata[1:0]);
+        cmd_scope_r <= maint_scope_e'(i_apb_pwdata[CMD_SCOPE_LSB+:2]);
+      end
+      if (global_word == MAINT_TARGET) begin
+        target_set_r  <= write_word[MAX_SET_W-1:0];
+        target_way_r  <= write_word[TARGET_WAY_LSB+:WAY_W];
+        target_part_r <= write_word[TARGET_PART_LSB+:PART_W];
+      end
+    end
+  end
+
+  assign o_maint_start = maint_accept;
+  assign o_maint_kind = maint_kind_e'(i_apb_pwdata[1:0]);
+  assign o_maint_scope = maint_scope_e'(i_apb_pwdata[CMD_SCOPE_LSB+:2]);
+  assign o_maint_set = target_set_r;
+  assign o_maint_way = target_way_r;
+  assign o_maint_part = target_part_r;
+
+  // Maintenance status. As for the errors, a bit set by the engine or a refusal in the cycle
+  // of its clear stays set.
+  assign done_clear = maint_write && global_word == MAINT_STATUS && i_apb_pstrb[0] &&
+      i_apb_pwdata[1];
+  assign refused_clear = maint_write && global_word == MAINT_STATUS && i_apb_pstrb[0] &&
+      i_apb_pwdata[2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      maint_done_r    <= 1'b0;
+      maint_refused_r <= 1'b0;
+    end else begin
+      maint_done_r    <= (maint_done_r && !done_clear && !maint_accept) || i_maint_complete;
+      maint_refused_r <= (maint_refused_r && !refused_clear) || (maint_request && !maint_accept);
+    end
+  end
+
+  assign o_irq = |(error_r & irq_enable_r[ERROR_W-1:0]) || (maint_done_r && irq_enable_r[ERROR_W]);
+
+  // Replays of the tag pipeline, registered like the other events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      replay_r <= 1'b0;
+    end else begin
+      replay_r <= i_replay_event;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || counter_clear) begin
+      replay_count_r <= '0;
+    end else if (replay_r) begin
+      replay_count_r <= replay_count_r + COUNT_W'(1);
+    end
+  end
 
   // Statistics
   assign counter_clear = global_write && global_word == GLOBAL_COUNTER_CLEAR;
@@ -501,6 +631,17 @@ module crl_regs
   a_error_in_access_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_apb_pslverr |-> i_apb_psel && i_apb_penable);
+
+  // Maintenance
+  a_start_while_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_maint_start |-> i_init_done && !i_maint_busy && o_maint_kind != MAINT_NONE);
+
+  a_busy_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_start |=> i_maint_busy);
+
+  a_complete_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_maint_complete |-> i_maint_busy);
 
   if (!JOIN_EN) begin : g_no_join
     a_join_absent :
