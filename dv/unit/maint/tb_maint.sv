@@ -150,6 +150,7 @@ module tb_maint;
   int drain_max = 40;
   int wbb_delay = 1;
   bit hold_wbb = 1'b0;
+  bit result_at_start = 1'b0;
 
   // Stand-in cache contents
   bit m_valid[SETS][WAYS];
@@ -184,6 +185,7 @@ module tb_maint;
   bit [TABLE_ENTRIES-1:0] e_must;
   int gate_ready_cycle;
   int gate_snapshot;
+  int results_at_start;
 
   // Command in progress, as the testbench sees it
   bit cmd_active;
@@ -363,7 +365,22 @@ module tb_maint;
           gate_ready_cycle = int'(cycle);
         end
       end
-      if (chance(p_result)) begin : report
+      // A result can be forced into the access cycle of a start
+      if (result_at_start) begin : forced
+        int pick;
+        pick = -1;
+        for (int e = 0; e < TABLE_ENTRIES; e++) begin
+          if (pick < 0 && e_state[e] == ENTRY_WRITE) pick = e;
+        end
+        if (pick >= 0) begin
+          result_valid <= 1'b1;
+          result.entry <= table_idx_t'(pick);
+          result.done <= 1'b1;
+          result.wait_kind <= WAIT_NONE;
+          result.wait_index <= '0;
+        end
+        result_at_start = 1'b0;
+      end else if (chance(p_result)) begin : report
         int e;
         e = $urandom_range(TABLE_ENTRIES - 1);
         if (e_state[e] == ENTRY_WRITE) begin
@@ -547,7 +564,7 @@ module tb_maint;
   // Starts a command the testbench expects to be accepted, and notes the writes it waits for.
   // The snapshot is taken in the access cycle, where the start is decided.
   task automatic start_command(maint_kind_e op, maint_scope_e command_scope, int set_value,
-                               int way_value, int part_value);
+                               int way_value, int part_value, bit force_result = 1'b0);
     logic [31:0] rdata;
     logic err;
     reg_write(REG_MAINT_TARGET, 32'(set_value) | 32'(way_value) << 16 | 32'(part_value) << 24);
@@ -561,6 +578,7 @@ module tb_maint;
     exp_set = command_scope == SCOPE_LINE ? cmd_set : 0;
     exp_ways = command_scope == SCOPE_LINE ? WAYS'(1) << way_value : '1;
     for (int s = 0; s < SETS; s++) m_visits[s] = 0;
+    result_at_start = force_result;
     fork
       apb_access(1'b1, REG_MAINT_CMD, 32'(op) | 32'(command_scope) << 4, 4'hf, rdata, err);
       begin
@@ -576,6 +594,9 @@ module tb_maint;
           gate_snapshot += int'(e_must[e]);
         end
         gate_ready_cycle = cmd_start_cycle;
+        if (result_valid && result.done && e_state[result.entry] == ENTRY_WRITE) begin
+          results_at_start++;
+        end
       end
     join
     if (err) error("start write answered PSLVERR");
@@ -619,14 +640,14 @@ module tb_maint;
   endtask
 
   task automatic run_command(maint_kind_e op, maint_scope_e command_scope, int set_value,
-                             int way_value, int part_value);
+                             int way_value, int part_value, bit force_result = 1'b0);
     for (int s = 0; s < SETS; s++) begin
       for (int w = 0; w < WAYS; w++) begin
         m_noted[s][w]   = 1'b0;
         m_touched[s][w] = 1'b0;
       end
     end
-    start_command(op, command_scope, set_value, way_value, part_value);
+    start_command(op, command_scope, set_value, way_value, part_value, force_result);
     wait_complete();
     check_contents();
     expect_reg(REG_MAINT_STATUS, STATUS_DONE, "status after completion");
@@ -809,10 +830,12 @@ module tb_maint;
       p_write  = 60;
       p_result = $urandom_range(25, 3);
       cycles(100);
-      run_command(MAINT_CLEAN, SCOPE_LINE, $urandom_range(SETS - 1), $urandom_range(WAYS - 1), 0);
+      run_command(MAINT_CLEAN, SCOPE_LINE, $urandom_range(SETS - 1), $urandom_range(WAYS - 1), 0,
+                  round % 2 == 1);
       if (gate_snapshot > 0) gated++;
     end
     if (gated == 0) error("no start had writes to wait for");
+    if (results_at_start == 0) error("no result met the access cycle of a start");
     finish_test("write_gate", errors_at_start);
   endtask
 
@@ -915,6 +938,7 @@ module tb_maint;
     complete_count = 0;
     same_cycle_clears = 0;
     replays_seen = 0;
+    results_at_start = 0;
     maint_writebacks = 0;
     for (int e = 0; e < WBB_ENTRIES; e++) begin
       w_timer[e] = 0;
