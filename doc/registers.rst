@@ -190,14 +190,14 @@ Maintenance engine
      - MAINT_TARGET
      - RW
      - 0x0
-     - Bits 10:0 SET and bits 19:16 WAY name the line of a line command, and bits 27:24 PART the partition of a partition command. Only bits SET_W-1:0 of SET are used.
+     - Bits 10:0 SET and bits 19:16 WAY name the line of a line command, and bits 27:24 PART the partition of a partition command. All 11 bits of SET are stored and read back, but only bits SET_W-1:0 are used.
    * - 0x108
      - MAINT_STATUS
      - RO, W1C
      - 0x0
-     - Bit 0 BUSY (read only) is set while a command runs. Bit 1 DONE is set when a command completes, and bit 2 REFUSED when a start was refused. Writing 1 clears DONE or REFUSED.
+     - Bit 0 BUSY (read only) is set while a command runs. Bit 1 DONE is set when a command completes, and bit 2 REFUSED when a start was refused. Writing 1 clears DONE or REFUSED, and only byte lane 0 matters for the clear.
 
-OP is 1 for clean, 2 for invalidate and 3 for flush, and SCOPE is 0 for one line (set and way), 1 for one partition and 2 for the whole slice. A write to MAINT_CMD with byte lane 0 enabled and OP not zero asks for a start. The start is refused when the init walk is still running, when a command is busy or when SCOPE is 3. A refused start sets REFUSED and changes nothing else, and MAINT_CMD keeps the command last started. An accepted start stores OP and SCOPE, takes MAINT_TARGET as it is at that moment, clears DONE and sets BUSY from the next cycle. When the command completes, BUSY clears and DONE is set in the same cycle. A write with OP zero does nothing. A write of 1 to DONE or REFUSED in the cycle in which the engine sets it leaves it set.
+OP is 1 for clean, 2 for invalidate and 3 for flush, and SCOPE is 0 for one line (set and way), 1 for one partition and 2 for the whole slice. A write to MAINT_CMD with byte lane 0 enabled and OP not zero asks for a start. The start is refused when the init walk is still running, when a command is busy or when SCOPE is 3. A refused start sets REFUSED and changes nothing else, and MAINT_CMD keeps the command last started. An accepted start stores OP and SCOPE, takes MAINT_TARGET as it is at that moment, clears DONE and sets BUSY from the next cycle. When the command completes, BUSY clears and DONE is set in the same cycle. A write with OP zero, or without byte lane 0, does nothing. A write of 1 to DONE or REFUSED in the cycle in which the engine sets it leaves it set. BUSY is also set while the command waits for the writes accepted before it.
 
 The operation itself is described under Maintenance operations in the interface specification.
 
