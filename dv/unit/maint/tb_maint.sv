@@ -578,6 +578,9 @@ module tb_maint;
     exp_set = command_scope == SCOPE_LINE ? cmd_set : 0;
     exp_ways = command_scope == SCOPE_LINE ? WAYS'(1) << way_value : '1;
     for (int s = 0; s < SETS; s++) m_visits[s] = 0;
+    // Step off the clock edge, so that the stand-in sees the forced result at the end of the
+    // setup cycle and not earlier
+    #1;
     result_at_start = force_result;
     fork
       apb_access(1'b1, REG_MAINT_CMD, 32'(op) | 32'(command_scope) << 4, 4'hf, rdata, err);
