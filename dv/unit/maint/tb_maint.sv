@@ -302,6 +302,16 @@ module tb_maint;
         end
       end
 
+      // WBB entries drain, and others arrive with traffic
+      for (int e = 0; e < WBB_ENTRIES; e++) begin
+        if (w_show[e] > 0) w_show[e]--;
+        if (w_timer[e] > 0 && !(hold_wbb && w_must[e])) begin
+          w_timer[e]--;
+          if (w_timer[e] == 0) w_must[e] = 1'b0;
+        end
+      end
+      if (chance(p_wbb_traffic)) void'(wbb_take());
+
       // Op into T0
       if (maint_grant) begin
         check_op();
@@ -337,16 +347,6 @@ module tb_maint;
           if (m_visits[s] > 0) m_touched[s][w] = 1'b1;
         end
       end
-
-      // WBB entries drain, and others arrive with traffic
-      for (int e = 0; e < WBB_ENTRIES; e++) begin
-        if (w_show[e] > 0) w_show[e]--;
-        if (w_timer[e] > 0 && !(hold_wbb && w_must[e])) begin
-          w_timer[e]--;
-          if (w_timer[e] == 0) w_must[e] = 1'b0;
-        end
-      end
-      if (chance(p_wbb_traffic)) void'(wbb_take());
 
       // A reported result drops the entry's bit in the next cycle and frees the entry one
       // cycle after that, as in the request table
