@@ -151,6 +151,7 @@ module tb_maint;
   int wbb_delay = 1;
   bit hold_wbb = 1'b0;
   bit result_at_start = 1'b0;
+  int reused_entry = -1;
 
   // Stand-in cache contents
   bit m_valid[SETS][WAYS];
@@ -373,6 +374,7 @@ module tb_maint;
           if (pick < 0 && e_state[e] == ENTRY_WRITE) pick = e;
         end
         if (pick >= 0) begin
+          reused_entry = pick;
           result_valid <= 1'b1;
           result.entry <= table_idx_t'(pick);
           result.done <= 1'b1;
@@ -383,7 +385,7 @@ module tb_maint;
       end else if (chance(p_result)) begin : report
         int e;
         e = $urandom_range(TABLE_ENTRIES - 1);
-        if (e_state[e] == ENTRY_WRITE) begin
+        if (e_state[e] == ENTRY_WRITE && !(e == reused_entry && holding_reuse())) begin
           result_valid <= 1'b1;
           result.entry <= table_idx_t'(e);
           result.done <= chance(70);
@@ -391,7 +393,9 @@ module tb_maint;
           result.wait_index <= '0;
         end
       end
-      if (chance(p_write)) begin : accept
+      if (reused_entry >= 0 && e_state[reused_entry] == ENTRY_FREE) begin
+        e_state[reused_entry] = ENTRY_WRITE;
+      end else if (chance(p_write)) begin : accept
         int e;
         e = $urandom_range(TABLE_ENTRIES - 1);
         if (e_state[e] == ENTRY_FREE) e_state[e] = ENTRY_WRITE;
@@ -454,10 +458,22 @@ module tb_maint;
     end
   endfunction
 
+  // The entry of a result in the start cycle is taken again at once, and its new write gets
+  // no result until the walk should have started
+  function automatic bit holding_reuse();
+    return cmd_active && !walk_started && (e_must != '0 || int'(cycle) <= gate_ready_cycle + 3);
+  endfunction
+
   // Start gate, completion, keep flag and same-cycle clears
   function automatic void monitor();
+    if (cmd_active && !walk_started && e_must == '0 && int'(cycle) == gate_ready_cycle + 3) begin
+      error($sformatf(
+            "walk not started two cycles after the writes ahead finished at %0d", gate_ready_cycle
+            ));
+    end
     if (cmd_active && maint_valid && !walk_started) begin
       walk_started = 1'b1;
+      reused_entry = -1;
       if (e_must != '0) error("op offered before the writes ahead of the start had finished");
       if (int'(cycle) > gate_ready_cycle + 2) begin
         error($sformatf(
@@ -532,6 +548,7 @@ module tb_maint;
     cmd_active   = 1'b0;
     walk_started = 1'b0;
     walk_ended   = 1'b0;
+    reused_entry = -1;
   endtask
 
   // Cache contents
