@@ -58,10 +58,9 @@ Features not complete
      - Not built: clean, invalidate and flush, their registers, and the review cases that depend on
        them (DR-5, DR-11, DR-13, R-2, R-4). ``test_review.test_tp2_write_hit_ahead_of_maintenance_clean``
        fails on every build because the maintenance registers answer PSLVERR.
-   * - Replay count and register map version
-     - VERSION still reads 0x0001_0000 and PIPE_REPLAYS (0x02C) answers PSLVERR, so
-       ``test_coverage_regs.test_version_and_replay_count`` (default and lean) and
-       ``test_review.test_pipe_replays_counted`` (every build) fail.
+   * - Replay count
+     - PIPE_REPLAYS (0x02C) is mapped, but the tag pipeline does not report its replays yet, so the
+       count stays zero and ``test_review.test_pipe_replays_counted`` (every build) fails.
    * - Layout (``make pnr``)
      - Not built, so there is no routed netlist, hold timing, equivalence check or gate-level run.
 
