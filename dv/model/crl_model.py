@@ -2,6 +2,11 @@
 
 from dataclasses import dataclass, field
 
+try:
+    from .crl_maint_model import IRQ_MAINT_DONE, MAINT_REGISTERS, Maintenance
+except ImportError:
+    from crl_maint_model import IRQ_MAINT_DONE, MAINT_REGISTERS, Maintenance
+
 LINE_BYTES = 64
 OFFSET_BITS = 6
 ADDR_MASK = (1 << 48) - 1
@@ -278,7 +283,7 @@ class SliceModel:
     """Line addresses are line-aligned byte addresses (addr[5:0] = 0)."""
 
     def __init__(self, sets=2048, mshrs=48, predictor=True, join=True, feedback=True,
-                 predictor_active=None):
+                 predictor_active=None, maintenance=True):
         if sets < 4 or sets & (sets - 1):
             raise ValueError("sets must be a power of two of at least 4")
         self.sets = sets
@@ -292,6 +297,9 @@ class SliceModel:
         self.memory = {}
         self.failing_fills = set()
         self.feedback_unit = Feedback(feedback)
+        # Without the engine its registers stay unmapped, as in a release that lacks it
+        self.maintenance = maintenance
+        self.maint = Maintenance(self)
         self.reset()
 
     # reset and memory
@@ -319,6 +327,7 @@ class SliceModel:
         self.held = set()
         self.in_flight = {}
         self.feedback_unit.reset()
+        self.maint.reset()
 
     def preload(self, addr, data):
         self.memory[line_of(addr)] = bytes(data)
@@ -556,6 +565,8 @@ class SliceModel:
 
         if REG_FB_INTERVAL <= offset < REG_FB_COUNTS + REG_FB_COUNT_STRIDE * CORES:
             return self.feedback_unit.read_reg(offset)
+        if self.maintenance and offset in MAINT_REGISTERS:
+            return self.maint.read_reg(offset)
 
         part, field_offset, block = self._partition_register(offset)
         if block == REG_PART_CONFIG:
@@ -578,6 +589,8 @@ class SliceModel:
             if strb & 1:
                 self.error_status &= ~value & 0x3
             return
+        if self.maintenance and offset in MAINT_REGISTERS:
+            return self.maint.write_reg(offset, value, strb)
 
         if offset in (REG_STASH_PART, REG_JOIN_CTRL, REG_IRQ_ENABLE):
             value = self._lanes(self.read_reg(offset), value, strb)
@@ -587,7 +600,7 @@ class SliceModel:
                 self.join_enable = self.join and bool(value & 1)
                 self.join_part = (value >> 4) & 0xF
             else:
-                self.irq_enable = value & 0x3
+                self.irq_enable = value & (0x7 if self.maintenance else 0x3)
             return
 
         if REG_FB_INTERVAL <= offset < REG_FB_COUNTS + REG_FB_COUNT_STRIDE * CORES:
@@ -606,7 +619,8 @@ class SliceModel:
 
     @property
     def irq(self):
-        return bool(self.error_status & self.irq_enable)
+        maint_done = self.maintenance and self.maint.done and self.irq_enable & IRQ_MAINT_DONE
+        return bool(self.error_status & self.irq_enable) or bool(maint_done)
 
     # internals
 

@@ -488,3 +488,169 @@ def test_feedback_stopped_or_left_out():
     assert lean.throttle_levels == (1 << 48) - 1
     with pytest.raises(RuntimeError):
         lean.end_interval()
+
+
+# Maintenance engine
+
+from .crl_maint_model import (OP_CLEAN, OP_FLUSH, OP_INVALIDATE, SCOPE_LINE, SCOPE_PARTITION,  # noqa: E402
+                              SCOPE_SLICE, Command, RacingImage, command_value, target_value)
+
+MAINT_CMD = 0x100
+MAINT_TARGET = 0x104
+MAINT_STATUS = 0x108
+
+
+def start(model, op, scope, **target):
+    model.write_reg(MAINT_TARGET, target_value(**target))
+    outcome = model.write_reg(MAINT_CMD, command_value(op, scope))
+    assert model.read_reg(MAINT_STATUS) == 0x1
+    model.maint.complete()
+    assert model.read_reg(MAINT_STATUS) == 0x2
+    return outcome
+
+
+def dirty_mix(model):
+    """Ways 0 to 3 of set 0: dirty part 1, clean part 1, dirty part 2, clean part 2."""
+    data = [bytes([index + 1]) * 64 for index in range(4)]
+    for index in range(4):
+        model.preload(line(index), bytes([0xE0 + index]) * 64)
+    model.serial_write(line(0), data[0], FULL_STRB, make_user(part=1))
+    model.serial_read(line(1), make_user(part=1))
+    model.serial_write(line(2), data[2], FULL_STRB, make_user(part=2))
+    model.serial_read(line(3), make_user(part=2))
+    return data
+
+
+def test_clean_writes_back_and_keeps_lines(model):
+    data = dirty_mix(model)
+    outcome = start(model, OP_CLEAN, SCOPE_SLICE)
+    assert outcome.mem_writes == [(line(0), data[0], FULL_STRB), (line(2), data[2], FULL_STRB)]
+    assert model.memory[line(0)] == data[0]
+    assert [model.line_state(line(index))["dirty"] for index in range(4)] == [False] * 4
+    assert model.counters(1) == dict(hits=0, misses=2, evictions=0, writebacks=1, occupancy=2)
+    assert model.serial_read(line(0), make_user(part=1)).kind == "hit"
+
+    # Nothing is dirty any more, so a second clean writes nothing.
+    assert start(model, OP_CLEAN, SCOPE_SLICE).mem_writes == []
+
+
+def test_invalidate_discards_dirty_data(model):
+    data = dirty_mix(model)
+    outcome = start(model, OP_INVALIDATE, SCOPE_PARTITION, part=1)
+    assert outcome.mem_writes == []
+    assert outcome.invalidated == [line(0), line(1)]
+    assert model.counters(1) == dict(hits=0, misses=2, evictions=0, writebacks=0, occupancy=0)
+    assert model.counters(2)["occupancy"] == 2
+
+    again = model.serial_read(line(0), make_user(part=1))
+    assert (again.kind, again.data, again.mem_reads) == ("miss", b"\xe0" * 64, [line(0)])
+    assert model.serial_read(line(2), make_user(part=2)).data == data[2]
+
+
+def test_flush_of_one_line(model):
+    data = dirty_mix(model)
+    outcome = start(model, OP_FLUSH, SCOPE_LINE, set_index=0, way=2)
+    assert outcome.mem_writes == [(line(2), data[2], FULL_STRB)]
+    assert model.line_state(line(2)) is None
+    assert model.counters(2) == dict(hits=0, misses=2, evictions=0, writebacks=1, occupancy=1)
+
+    # An invalid way and a set beyond the build's set bits
+    assert start(model, OP_FLUSH, SCOPE_LINE, set_index=0, way=9).invalidated == []
+    assert start(model, OP_FLUSH, SCOPE_LINE, set_index=SETS, way=0).invalidated == [line(0)]
+
+
+def test_maintenance_registers(model):
+    model.write_reg(MAINT_TARGET, 0xFFFF_FFFF)
+    assert model.read_reg(MAINT_TARGET) == 0x0F0F_07FF
+    model.write_reg(MAINT_TARGET, 0, strb=0x4)
+    assert model.read_reg(MAINT_TARGET) == 0x0F00_07FF
+
+    # OP zero and a command without byte lane 0 do nothing, scope 3 is refused
+    assert model.write_reg(MAINT_CMD, 0x20) is None
+    assert model.write_reg(MAINT_CMD, 0x23, strb=0xE) is None
+    assert model.read_reg(MAINT_STATUS) == 0
+    assert model.write_reg(MAINT_CMD, 0x33) is None
+    assert (model.read_reg(MAINT_CMD), model.read_reg(MAINT_STATUS)) == (0, 0x4)
+
+    model.write_reg(MAINT_STATUS, 0x4, strb=0x2)
+    assert model.read_reg(MAINT_STATUS) == 0x4
+    model.write_reg(MAINT_STATUS, 0x7)
+    assert model.read_reg(MAINT_STATUS) == 0
+
+    # A start while busy is refused and keeps the running command
+    model.write_reg(MAINT_CMD, 0xFFFF_FF21)
+    assert (model.read_reg(MAINT_CMD), model.read_reg(MAINT_STATUS)) == (0x21, 0x1)
+    model.write_reg(MAINT_CMD, 0x13)
+    assert (model.read_reg(MAINT_CMD), model.read_reg(MAINT_STATUS)) == (0x21, 0x5)
+    model.write_reg(MAINT_STATUS, 0x1)
+    assert model.read_reg(MAINT_STATUS) == 0x5
+    model.maint.complete()
+    assert model.read_reg(MAINT_STATUS) == 0x6
+
+    model.maint.init_walk = True
+    model.write_reg(MAINT_STATUS, 0x6)
+    model.write_reg(MAINT_CMD, 0x13)
+    assert model.read_reg(MAINT_STATUS) == 0x4
+
+
+def test_maintenance_interrupt(model):
+    model.write_reg(0x018, 0xFF)
+    assert model.read_reg(0x018) == 0x7
+    start(model, OP_CLEAN, SCOPE_SLICE)
+    assert model.irq
+    model.write_reg(0x018, 0x3)
+    assert not model.irq
+    model.write_reg(0x018, 0x4)
+    model.write_reg(MAINT_STATUS, 0x2)
+    assert not model.irq
+
+
+def test_release_without_engine():
+    lean = SliceModel(sets=SETS, mshrs=16, predictor=False, join=False, feedback=False, maintenance=False)
+    with pytest.raises(RegisterError):
+        lean.read_reg(MAINT_STATUS)
+    with pytest.raises(RegisterError):
+        lean.write_reg(MAINT_CMD, 0x21)
+    lean.write_reg(0x018, 0x7)
+    assert lean.read_reg(0x018) == 0x3
+
+
+def test_join_release_flushes_join_lines():
+    joined = SliceModel(sets=SETS, mshrs=16, predictor=False, join=True, feedback=False)
+    joined.write_reg(0x200 + 5 * 0x20, 0x1FFF)
+    joined.write_reg(0x014, 5 << 4 | 1)
+    for index in range(13):
+        joined.serial_write(line(index), bytes([index]) * 64, FULL_STRB, make_user(part=index % 3, join_build=True))
+    assert joined.counters(5)["occupancy"] == 13
+    outcome = start(joined, OP_FLUSH, SCOPE_PARTITION, part=5)
+    assert [written for written, _, _ in outcome.mem_writes] == [line(index) for index in range(13)]
+    assert joined.counters(5) == dict(hits=0, misses=0, evictions=0, writebacks=13, occupancy=0)
+
+
+def test_racing_invalidate_allows_either_value():
+    memory = {line(0): b"\x01" * 64}
+    image = {line(0): b"\x02" * 64, line(1): b"\x03" * 64}
+    view = RacingImage(lambda at: image.get(at, memory.get(at, ZERO_LINE)),
+                       lambda at: memory.get(at, ZERO_LINE), [line(0), line(1)], write_backs=False)
+    command = Command(OP_INVALIDATE, SCOPE_PARTITION, part=1)
+    view.start(command, lambda at: at == line(0))
+    assert view.read(line(0)) == {b"\x01" * 64, b"\x02" * 64}
+    assert view.read(line(1)) == {b"\x03" * 64}
+
+    view.write(line(0), b"\x0a" * 64, 0x1)
+    assert view.read(line(0)) == {b"\x0a" + b"\x01" * 63, b"\x0a" + b"\x02" * 63, b"\x01" * 64}
+    view.complete()
+    view.write(line(0), b"\x0b" * 64, 0x2)
+    assert view.read(line(0)) == {b"\x0a\x0b" + b"\x01" * 62, b"\x0a\x0b" + b"\x02" * 62, b"\x01\x0b" + b"\x01" * 62}
+
+
+def test_racing_flush_keeps_one_value():
+    view = RacingImage(lambda at: b"\x02" * 64, lambda at: b"\x01" * 64, [line(0)])
+    view.start(Command(OP_FLUSH, SCOPE_SLICE), lambda at: True)
+    view.write(line(0), b"\x05" * 64, FULL_STRB)
+    assert view.read(line(0)) == {b"\x05" * 64}
+    with pytest.raises(RuntimeError):
+        view.memory_after(line(0))
+    view.complete()
+    assert view.memory_after(line(0)) == {b"\x02" * 64, b"\x05" * 64}
+    assert view.memory_after(line(1)) == {b"\x02" * 64}

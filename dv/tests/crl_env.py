@@ -69,6 +69,10 @@ class CheckError(AssertionError):
 # The predictor's own tests still expect it and fail until then.
 PREDICTOR_IN_SLICE = False
 
+# Nor does it hold the maintenance engine yet, so the shared model keeps its registers unmapped.
+# The maintenance tests ask for a model with the engine and fail until the slice has it.
+MAINTENANCE_IN_SLICE = False
+
 
 # Build under test
 class Build:
@@ -101,7 +105,7 @@ class Build:
     def set_of(self, addr):
         return (addr >> 6) & (self.sets - 1)
 
-    def make_model(self):
+    def make_model(self, maintenance=MAINTENANCE_IN_SLICE):
         from crl_model import SliceModel
 
         return SliceModel(
@@ -111,6 +115,7 @@ class Build:
             predictor_active=self.predictor and PREDICTOR_IN_SLICE,
             join=self.join,
             feedback=self.feedback,
+            maintenance=maintenance,
         )
 
 
