@@ -830,17 +830,22 @@ async def wait_memory_read(env, line, limit=2000):
 
 async def r2_case(env, op, set_index):
     user = user_bits(part=1, core=1)
+    blockers = await fill_serial(env, set_index - 1, 16, user, 0xE00)
     full = await fill_serial(env, set_index, 16, user, 0xE00)
     victim = full[0]
     old = env.model.image(victim)
-    newcomer = fresh_lines(env, set_index, 1, 0xE80)[0]
+    newcomers = [fresh_lines(env, index, 1, 0xE80)[0] for index in (set_index - 1, set_index)]
     env.model.maint.exact = False
     env.sb.use_model = True
 
-    # The victim waits unsent in the WBB while the command starts and a full-line write overtakes it.
+    # An entry presented on a stalled AW channel counts as sent, so a first eviction holds the
+    # channel and the victim's entry waits unsent behind it. The command starts, and then a
+    # full-line write overtakes the victim.
     env.mem.aw.pause = True
     writes = len(env.mem.write_log)
-    env.up.read(newcomer, ident=1, user=user)
+    env.up.read(newcomers[0], ident=1, user=user)
+    await ClockCycles(env.clock, 40)
+    env.up.read(newcomers[1], ident=1, user=user)
     await ClockCycles(env.clock, 40)
     run = await start_command(env, op, SCOPE_SLICE)
     new = random_line_data(env.rng)
@@ -860,7 +865,7 @@ async def r2_case(env, op, set_index):
         env.fail(f"{run.name}: {victim:#x} written {len(history)} times, expected the old line then the new one")
     if env.mem.data(victim) != new:
         env.fail(f"{run.name}: memory of {victim:#x} is not the new line after completion")
-    await read_all_racing(env, full + [newcomer])
+    await read_all_racing(env, blockers + full + newcomers)
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
