@@ -53,7 +53,11 @@ Features not complete
        default build fail.
    * - Maintenance operations
      - Not built: clean, invalidate and flush, their registers, and the review cases that depend on
-       them (DR-5, DR-11, DR-13, R-2, R-4).
+       them (DR-5, DR-11, DR-13, R-2, R-4). Every ``test_maint`` test of the default, lean and
+       small builds fails on the first access to a maintenance register, which answers PSLVERR,
+       and so does ``test_reset.test_reset_during_maintenance``.
+       ``test_dr5_join_release_full_set`` needs the join partition as well. The register map test
+       keeps the maintenance block unmapped in its model until the engine is built.
    * - Layout (``make pnr``)
      - Not built, so there is no routed netlist, hold timing, equivalence check or gate-level run.
 

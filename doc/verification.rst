@@ -408,3 +408,80 @@ saturates only when more than 15 frees are owed to waiters at once, and the wake
 read queue (``crl_wbb.sv``) needs that queue full. The misses in ``crl_feedback.sv``,
 ``crl_pkg.sv`` and two new ``default`` arms of ``crl_regs.sv`` belong to the units that were being
 brought up.
+
+Maintenance and reset
+---------------------
+
+The maintenance tests (``dv/tests/test_maint.py``) run on the default, lean and small builds, and
+take their expected values from the maintenance part of the reference model
+(``dv/model/crl_maint_model.py``). The model holds MAINT_CMD, MAINT_TARGET and MAINT_STATUS with
+their access rules, refuses a start while its init walk flag is set or a command is busy, and
+applies a command's walk to its tags when the command starts. It stays busy until the test has seen
+DONE on the slice.
+
+With traffic stopped the model knows every line, so a test checks the exact lines and data written
+back, the partition counters, and, through serial reads afterwards, which lines hit and which go to
+memory. The lines are installed by requests sent together, with few enough lines a set that none
+is evicted, so the model's outcome does not depend on their order. Only the line commands use sets
+installed one request at a time, because there the way matters.
+
+Under traffic the model follows data only. A racing image keeps, for every line, the values that a
+read may return. Clean and flush never lose data, so each line keeps one value, and memory must
+afterwards hold the value the line had at the start or a later one. While an invalidate runs, a line
+in its scope may also fall back to any value memory can hold, because the order of a request against
+the visit of its set is free. The invalidate tests keep every set below 16 lines, so nothing is
+evicted and memory holds only what it held before the command. Lines in scope that no request
+touched must then be gone from the cache (or kept, for a clean), and lines out of scope must stay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Checks
+   * - ``test_maint_registers``
+     - Reset values, MAINT_TARGET under byte strobes, OP 0 and a cleared lane 0 ignored, SCOPE 3
+       refused, W1C of DONE and REFUSED, BUSY read only, a start while busy refused, IRQ_ENABLE bit 2
+       and ``o_irq``
+   * - ``test_flush_idle``, ``test_clean_idle``, ``test_invalidate_idle``
+     - Line, partition (stash lines included) and slice scope on a quiet slice: memory writes,
+       counters, and hits and misses afterwards
+   * - ``test_flush_partition_under_traffic``, ``test_flush_slice_under_traffic``,
+       ``test_clean_partition_under_traffic``
+     - Memory and cache contents after a command with traffic in other partitions, or on half the
+       lines in scope
+   * - ``test_invalidate_partition_under_traffic``, ``test_invalidate_slice_under_traffic``
+     - Every read returns an allowed value while the invalidate races the traffic
+   * - ``test_dr5_slice_flush_full_set``, ``test_dr5_join_release_full_set``
+     - A set of 16 dirty lines flushed, and 13 dirty join lines of one set released, under traffic
+       and within a bounded time
+   * - ``test_dr11_flush_with_victim_in_wbb``, ``test_dr11_flush_after_held_write``
+     - DONE only after a victim with a slow B was written, and a write held behind a fill before the
+       command reaches memory
+   * - ``test_r2_overtake_during_clean``, ``test_r2_overtake_during_flush``
+     - A full-line write over an unsent WBB entry during a command: memory receives the old line, then
+       the new one
+   * - ``test_r4_busy_set_does_not_hold_walk``
+     - A command completes in bounded time under a stream of misses to one set
+   * - ``test_dr13_start_during_init_walk``
+     - A start in the first cycle after reset and one later in the init walk are refused, BUSY
+       stays clear, and a start after the walk is taken
+   * - ``test_reset.test_reset_during_maintenance``
+     - Reset halfway through a partition flush with traffic: the maintenance registers read zero,
+       memory holds old or written data only, and every line misses afterwards
+   * - ``test_reset.test_apb_first_cycle_after_reset``
+     - APB reads and writes whose setup phase is the first cycle after reset, with no wait state
+   * - ``test_reset.test_axi_first_cycle_after_reset_and_walk``
+     - A read and a write held valid from the first cycle after reset, and from the first cycle
+       after the init walk, accepted exactly when the channel becomes ready
+
+The register accesses of these tests are driven on the APB pins directly, so that a setup phase
+falls on a chosen cycle. The testbench's shared model keeps the maintenance block unmapped until
+the slice has the engine, so the register map test still matches the landed RTL.
+
+On the landed tree every maintenance test fails at its first maintenance register access, and they
+are listed as known failures. The checks after a command have therefore not yet run against an
+engine. A scratch copy of the racing and R-2 tests with the command left out ran through their
+traffic phases without a false mismatch and failed where a missing command must fail. That run also
+showed that a WBB entry presented on a stalled AW channel already counts as sent, so the R-2 tests
+hold the channel with an earlier write-back and overtake the entry queued behind it.
