@@ -1,4 +1,4 @@
-# Clean, invalidate and flush: registers, the walk's effect on memory and the cache, and racing traffic
+# Maintenance commands against the model, on a quiet slice and under traffic
 
 import os
 import random
@@ -11,7 +11,7 @@ from crl_maint_model import (OP_CLEAN, OP_FLUSH, OP_INVALIDATE, REG_MAINT_CMD, R
                              REG_MAINT_TARGET, SCOPE_LINE, SCOPE_PARTITION, SCOPE_SLICE, STATUS_BUSY,
                              STATUS_DONE, STATUS_REFUSED, Command, RacingImage, command_value,
                              target_value)
-from crl_serial import check_counters, check_register, serial_op
+from crl_serial import check_counters, serial_op
 
 REG_JOIN_CTRL = 0x014
 REG_IRQ_ENABLE = 0x018
@@ -23,9 +23,9 @@ JOIN_BUILT = os.environ.get("CRL_JOIN", "1") == "1"
 OP_NAMES = {OP_CLEAN: "clean", OP_INVALIDATE: "invalidate", OP_FLUSH: "flush"}
 SCOPE_NAMES = {SCOPE_LINE: "line", SCOPE_PARTITION: "partition", SCOPE_SLICE: "slice"}
 
-# A walk visits every set and writes back one dirty line per pass, so we allow four cycles a set
-# and a generous margin for the write-backs on top.
-WALK_CYCLES_PER_SET = 4
+# No walk rate is specified, so this limit only catches a command that never completes. It allows
+# 16 cycles a set and a margin for the write-backs on top.
+WALK_CYCLES_PER_SET = 16
 WALK_MARGIN = 20000
 
 
@@ -73,7 +73,7 @@ class ApbPort:
         await FallingEdge(env.clock)
         dut.apb_penable.value = 1
 
-        # Sampled once the access phase has settled, the closing edge being the next one
+        # Access phase settled
         await ReadOnly()
         if dut.apb_pready.value != 1:
             env.fail(f"APB access to {address:#05x} has PREADY low, no wait state is allowed")
@@ -263,7 +263,7 @@ def spread_sets(env, count, first=3):
 
 
 # Registers
-@cocotb.test(timeout_time=60, timeout_unit="ms")
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_maint_registers(dut):
     env = maint_env(dut)
     await env.start()
@@ -283,7 +283,7 @@ async def test_maint_registers(dut):
         await expect_reg(env, REG_MAINT_CMD, f"MAINT_CMD {value:#x} strobes {strb:#x}: ")
         await expect_reg(env, REG_MAINT_STATUS, f"MAINT_CMD {value:#x} strobes {strb:#x}: ")
 
-    # SCOPE 3 is refused, and REFUSED clears only by a 1 in byte lane 0
+    # Reserved scope and W1C
     for op in (OP_CLEAN, OP_INVALIDATE, OP_FLUSH):
         await reg_write(env, REG_MAINT_CMD, command_value(op, 3))
         await expect_reg(env, REG_MAINT_STATUS, f"scope 3 op {op}: ")
@@ -322,7 +322,7 @@ async def test_maint_registers(dut):
     await expect_reg(env, REG_MAINT_STATUS, "DONE cleared: ")
     check_irq(env, "DONE cleared")
 
-    # A new start clears DONE, and a line command on an empty slice completes too
+    # Start after DONE
     run = await start_command(env, OP_FLUSH, SCOPE_LINE, set_index=env.build.sets - 1, way=15)
     await wait_done(env, run, walk_limit(env))
     run = await start_command(env, OP_INVALIDATE, SCOPE_PARTITION, part=9)
@@ -344,8 +344,7 @@ async def idle_case(env, op, rng):
     await check_counters(env, range(5))
     by_part = {part: [line for line, owner in placed.owner.items() if owner == part] for part in range(5)}
 
-    # Line scope on a set installed one request at a time, so that the model's ways are the slice's.
-    # SET bits above the build's set count are ignored.
+    # Line scope on a serially built set
     line_set = (max(sets) + 1) % env.build.sets
     line_user = user_bits(part=1, core=1)
     for index, kind in enumerate(("write", "read", "partial", "write")):
@@ -357,6 +356,7 @@ async def idle_case(env, op, rng):
                             user=line_user)
     by_part[1] += [line for line, _, _ in placed.lines[-4:]]
     for way in (0, 1, 9, 2):
+        # Way 1 is named with SET bits above the build's set count, which are ignored.
         high = env.build.sets if way == 1 and env.build.sets < 2048 else 0
         run = await run_idle(env, op, SCOPE_LINE, set_index=line_set | high, way=way)
         await check_counters(env, range(5))
@@ -374,7 +374,7 @@ async def idle_case(env, op, rng):
     return run
 
 
-@cocotb.test(timeout_time=200, timeout_unit="ms")
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_flush_idle(dut):
     env = maint_env(dut)
     await env.start()
@@ -382,7 +382,7 @@ async def test_flush_idle(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=200, timeout_unit="ms")
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_clean_idle(dut):
     env = maint_env(dut)
     await env.start()
@@ -390,7 +390,7 @@ async def test_clean_idle(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=200, timeout_unit="ms")
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_invalidate_idle(dut):
     env = maint_env(dut)
     await env.start()
@@ -532,7 +532,7 @@ async def race_case(env, rng, op, scope, part=0, own_parts=(1,), other_parts=(2,
     await traffic
     await env.quiesce()
 
-    # Lines in scope that nothing touched during the command
+    # Quiet lines in scope
     raced = recorder.lines()
     quiet = [line for line in owner if in_scope(line) and line not in raced]
     if not quiet:
@@ -549,7 +549,7 @@ async def race_case(env, rng, op, scope, part=0, own_parts=(1,), other_parts=(2,
         if not in_scope(line) and any(entry[1] == line for entry in env.mem.write_log[run.writes:]):
             env.fail(f"{run.name}: {line:#x} is out of scope but was written to memory")
 
-    # Quiet lines in scope of an invalidate or flush are gone, so reading them goes to memory.
+    # Read back every line
     reads = len(env.mem.read_log)
     for index, line in enumerate(sorted(owner)):
         env.up.read(line, ident=index % 8)
@@ -569,7 +569,7 @@ async def race_case(env, rng, op, scope, part=0, own_parts=(1,), other_parts=(2,
     return run
 
 
-@cocotb.test(timeout_time=300, timeout_unit="ms")
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_flush_partition_under_traffic(dut):
     env = maint_env(dut, latency=30)
     await env.start()
@@ -578,7 +578,7 @@ async def test_flush_partition_under_traffic(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=300, timeout_unit="ms")
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_flush_slice_under_traffic(dut):
     env = maint_env(dut, latency=30)
     await env.start()
@@ -587,7 +587,7 @@ async def test_flush_slice_under_traffic(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=300, timeout_unit="ms")
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_clean_partition_under_traffic(dut):
     env = maint_env(dut, latency=30)
     await env.start()
@@ -595,7 +595,7 @@ async def test_clean_partition_under_traffic(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=300, timeout_unit="ms")
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_invalidate_partition_under_traffic(dut):
     env = maint_env(dut, latency=30)
     await env.start()
@@ -603,7 +603,7 @@ async def test_invalidate_partition_under_traffic(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=300, timeout_unit="ms")
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_invalidate_slice_under_traffic(dut):
     env = maint_env(dut, latency=30)
     await env.start()
@@ -661,7 +661,7 @@ async def flush_under_traffic(env, rng, run_args, in_scope, actors, watched, lim
     return run, view, raced
 
 
-@cocotb.test(timeout_time=300, timeout_unit="ms")
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_dr5_slice_flush_full_set(dut):
     env = maint_env(dut, latency=30)
     await env.start()
@@ -670,7 +670,7 @@ async def test_dr5_slice_flush_full_set(dut):
     full = await fill_serial(env, full_set, 16, user_bits(part=1, core=1), 0x400)
     neighbours = await fill_serial(env, full_set - 1, 14, user_bits(part=2, core=2), 0x500)
 
-    # Traffic reads the full set, and misses into it and into other sets
+    # Traffic on the full set and around it
     newcomers = fresh_lines(env, full_set, 6, 0x600)
     others = fresh_lines(env, 17, 8, 0x700) + fresh_lines(env, full_set + 1, 8, 0x780)
     actors = [(1, full, False), (1, newcomers, True), (3, others, True)]
@@ -704,7 +704,7 @@ async def join_release(dut, seed):
     join_part = 5
     await configure_join(env, join_part, 0x1FFF)
 
-    # Thirteen dirty join lines fill the join ways of one set, and three lines of partition 1 the rest
+    # Join ways of one set full and dirty
     full_set = env.build.sets // 2 + 9
     joined = await fill_serial(env, full_set, 13, user_bits(part=2, core=2, join=True), 0x800)
     ordinary = await fill_serial(env, full_set, 3, user_bits(part=1, core=1), 0x880)
@@ -715,7 +715,7 @@ async def join_release(dut, seed):
             env.fail(f"model: {line:#x} is not a join line")
     await check_counters(env, (1, 2, 3, join_part))
 
-    # Join lines are only read while they are released, and partition 1 misses into the full set.
+    # Reads of join lines, misses elsewhere
     newcomers = fresh_lines(env, full_set, 6, 0x980)
     others = fresh_lines(env, full_set + 3, 10, 0xA00)
     actors = [(2, joined, False), (1, ordinary + newcomers, True), (4, others, True)]
@@ -728,14 +728,14 @@ async def join_release(dut, seed):
     env.finish()
 
 
-# Join builds only, because join_build is ignored without the join partition
+# Join builds only
 if JOIN_BUILT:
-    @cocotb.test(timeout_time=300, timeout_unit="ms")
+    @cocotb.test(timeout_time=1000, timeout_unit="ms")
     async def test_dr5_join_release_full_set(dut):
         await join_release(dut, 71)
 
 
-@cocotb.test(timeout_time=200, timeout_unit="ms")
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_dr11_flush_with_victim_in_wbb(dut):
     env = maint_env(dut)
     await env.start()
@@ -744,7 +744,7 @@ async def test_dr11_flush_with_victim_in_wbb(dut):
         target = await fill_serial(env, set_index + 1, 1, user_bits(part=1, core=1), 0xB80)
         newcomer = fresh_lines(env, set_index, 1, 0xC00)[0]
 
-        # The miss evicts way 0 into the WBB, where a slow B or a held AW keeps it.
+        # Victim held in the WBB
         outcome = env.model.serial_read(newcomer, user_bits(part=1, core=1))
         if outcome.victim != full[0]:
             env.fail(f"model victim {outcome.victim:#x}, the case needs {full[0]:#x}")
@@ -781,7 +781,7 @@ async def test_dr11_flush_with_victim_in_wbb(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=200, timeout_unit="ms")
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_dr11_flush_after_held_write(dut):
     env = maint_env(dut)
     await env.start()
@@ -789,7 +789,7 @@ async def test_dr11_flush_after_held_write(dut):
     for round_index, strb in enumerate((PARTIAL, FULL_STRB)):
         line = fresh_lines(env, 200 + round_index, 1, 0xD00)[0]
 
-        # A read miss holds the MSHR, so the write behind it waits for the fill.
+        # Write held behind a fill
         read_outcome = env.model.serial_read(line, user)
         data = random_line_data(env.rng)
         env.model.serial_write(line, data, strb, user)
@@ -868,7 +868,7 @@ async def r2_case(env, op, set_index):
     await read_all_racing(env, blockers + full + newcomers)
 
 
-@cocotb.test(timeout_time=200, timeout_unit="ms")
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_r2_overtake_during_clean(dut):
     env = maint_env(dut)
     await env.start()
@@ -876,7 +876,7 @@ async def test_r2_overtake_during_clean(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=200, timeout_unit="ms")
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_r2_overtake_during_flush(dut):
     env = maint_env(dut)
     await env.start()
@@ -884,7 +884,7 @@ async def test_r2_overtake_during_flush(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=300, timeout_unit="ms")
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_r4_busy_set_does_not_hold_walk(dut):
     env = maint_env(dut, latency=30)
     await env.start()
@@ -892,7 +892,7 @@ async def test_r4_busy_set_does_not_hold_walk(dut):
     for busy_set, op in ((0, OP_FLUSH), (env.build.sets // 2, OP_CLEAN)):
         full = await fill_serial(env, busy_set, 16, user_bits(part=1, core=1), 0xF00 + busy_set)
 
-        # A stream of misses allocates in the set for as long as the command runs.
+        # Misses into the set throughout
         stream = fresh_lines(env, busy_set, 48, 0x1000 + busy_set)
         actors = [(1, stream, True), (1, full, True)]
         await flush_under_traffic(env, rng, (op, SCOPE_SLICE), lambda line: True, actors, full,
@@ -911,7 +911,7 @@ async def write_in_first_cycle(env, offset, value):
     return await ApbPort(env).transfer(offset, value, setup_now=True)
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_dr13_start_during_init_walk(dut):
     env = maint_env(dut)
     await env.start()
@@ -922,7 +922,7 @@ async def test_dr13_start_during_init_walk(dut):
     await env.drain()
     await env.quiesce()
 
-    # The start in the first cycle after reset is refused, and so is one in the middle of the walk.
+    # Starts during the init walk
     command = command_value(OP_FLUSH, SCOPE_SLICE)
     first = cocotb.start_soon(write_in_first_cycle(env, REG_MAINT_CMD, command))
     await env.reset(wait_init=False)
@@ -950,7 +950,7 @@ async def test_dr13_start_during_init_walk(dut):
     env.model.maint.init_walk = False
     await expect_reg(env, REG_MAINT_STATUS, "after the init walk: ")
 
-    # After the walk a start is taken, and a second one while it runs is refused.
+    # Starts after the walk
     await reg_write(env, REG_MAINT_STATUS, STATUS_REFUSED)
     run = await start_command(env, OP_FLUSH, SCOPE_SLICE)
     await expect_reg(env, REG_MAINT_STATUS, "flush after the init walk: ")

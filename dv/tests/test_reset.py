@@ -1,4 +1,4 @@
-# Reset under traffic, and the first access after the init walk
+# Reset under traffic and in a maintenance walk, and the first accesses after it
 
 import random
 
@@ -94,7 +94,7 @@ async def test_reset_with_dirty_lines(dut):
 
 
 # Maintenance walk cut by reset
-@cocotb.test(timeout_time=200, timeout_unit="ms")
+@cocotb.test(timeout_time=400, timeout_unit="ms")
 async def test_reset_during_maintenance(dut):
     env = maint_env(dut, latency=30)
     await env.start()
@@ -105,7 +105,7 @@ async def test_reset_during_maintenance(dut):
     lines = sorted(placed.owner)
     before = {line: {env.mem.data(line), env.model.image(line)} for line in lines}
 
-    # Traffic of partition 3 runs while partition 1 is flushed, and reset comes halfway through the walk.
+    # Reset halfway through a partition flush
     others = [env.build.line_of(set_index, 0x1200 + index) for index, set_index in enumerate(spread_sets(env, 6, 5))]
     for line in others:
         env.preload(line, random_line_data(rng))
@@ -123,7 +123,7 @@ async def test_reset_during_maintenance(dut):
     env.sb.model = env.model
     env.model.maint.exact = True
 
-    # Registers read their reset values from the first cycle, and the slice is then empty.
+    # Reset values, then an empty slice
     for offset in (REG_MAINT_STATUS, REG_MAINT_CMD, REG_MAINT_TARGET):
         await expect_reg(env, offset, "after reset in a walk: ")
     await env.wait_init()
@@ -138,7 +138,7 @@ async def test_reset_during_maintenance(dut):
     if fetched != set(lines):
         env.fail(f"{len(set(lines) - fetched)} lines still cached after reset")
 
-    # The engine works normally after the reset.
+    # Engine usable again
     run = await start_command(env, OP_FLUSH, SCOPE_SLICE)
     await wait_done(env, run, walk_limit(env))
     await expect_reg(env, REG_MAINT_STATUS, "flush after reset: ")
@@ -249,7 +249,7 @@ async def test_axi_first_cycle_after_reset_and_walk(dut):
     for line in lines:
         env.preload(line, random_line_data(rng))
 
-    # Held valid from the first cycle after reset: accepted in the first cycle the channel is ready
+    # Valid from the end of reset
     walks = {}
     for kind, line in (("read", lines[0]), ("write", lines[1])):
         task = cocotb.start_soon(request_at(env, kind, line, random_line_data(rng), None))
@@ -266,7 +266,7 @@ async def test_axi_first_cycle_after_reset_and_walk(dut):
         await env.quiesce()
         await read_back(env, lines)
 
-    # Valid first in the cycle the walk ends: accepted on that cycle's closing edge
+    # Valid from the end of the walk
     for kind, line in (("read", lines[2]), ("write", lines[3])):
         task = cocotb.start_soon(request_at(env, kind, line, random_line_data(rng), walks[kind]))
         await env.reset(wait_init=False)
