@@ -109,10 +109,13 @@ async def expect_reg(env, offset, what=""):
     return seen
 
 
-def check_irq(env, what):
+async def check_irq(env, what):
+    await RisingEdge(env.clock)
+    await ReadOnly()
     seen = env.dut.irq.value == 1
     if seen != env.model.irq:
         env.fail(f"{what}: o_irq is {int(seen)}, model says {int(env.model.irq)}")
+    await FallingEdge(env.clock)
 
 
 # Commands
@@ -295,7 +298,7 @@ async def test_maint_registers(dut):
     # Interrupt enable
     await reg_write(env, REG_IRQ_ENABLE, 0xFFFF_FFFF)
     await expect_reg(env, REG_IRQ_ENABLE)
-    check_irq(env, "IRQ_ENABLE all ones, nothing pending")
+    await check_irq(env, "IRQ_ENABLE all ones, nothing pending")
 
     # A whole-slice clean runs for at least SETS cycles, so BUSY, the refused second start and the
     # read-only BUSY bit are all seen while it runs.
@@ -308,19 +311,19 @@ async def test_maint_registers(dut):
     await expect_reg(env, REG_MAINT_CMD, "second start while busy: ")
     await reg_write(env, REG_MAINT_STATUS, STATUS_BUSY | STATUS_REFUSED)
     await expect_reg(env, REG_MAINT_STATUS, "BUSY written while busy: ")
-    check_irq(env, "command running")
+    await check_irq(env, "command running")
     await wait_done(env, run, walk_limit(env))
-    check_irq(env, "DONE with IRQ_ENABLE.MAINT_DONE set")
+    await check_irq(env, "DONE with IRQ_ENABLE.MAINT_DONE set")
 
     await reg_write(env, REG_IRQ_ENABLE, 0x3)
-    check_irq(env, "DONE with IRQ_ENABLE.MAINT_DONE clear")
+    await check_irq(env, "DONE with IRQ_ENABLE.MAINT_DONE clear")
     await reg_write(env, REG_IRQ_ENABLE, 0x4)
     await reg_write(env, REG_MAINT_STATUS, STATUS_DONE, 0x2)
     await expect_reg(env, REG_MAINT_STATUS, "DONE written without lane 0: ")
-    check_irq(env, "DONE kept")
+    await check_irq(env, "DONE kept")
     await reg_write(env, REG_MAINT_STATUS, STATUS_DONE)
     await expect_reg(env, REG_MAINT_STATUS, "DONE cleared: ")
-    check_irq(env, "DONE cleared")
+    await check_irq(env, "DONE cleared")
 
     # Start after DONE
     run = await start_command(env, OP_FLUSH, SCOPE_LINE, set_index=env.build.sets - 1, way=15)
