@@ -463,6 +463,11 @@ touched must then be gone from the cache (or kept, for a clean), and lines out o
        the new one
    * - ``test_r4_busy_set_does_not_hold_walk``
      - A command completes in bounded time under a stream of misses to one set
+   * - ``test_pending_fills_in_scope``
+     - Lines whose fills are held when a flush or invalidate starts are handled once the fills land,
+       and the command is not done before
+   * - ``test_invalidate_keeps_wbb_entries``
+     - Victims waiting in the WBB, one sent and one unsent, still reach memory during an invalidate
    * - ``test_dr13_start_during_init_walk``
      - A start in the first cycle after reset and one later in the init walk are refused, BUSY
        stays clear, and a start after the walk is taken

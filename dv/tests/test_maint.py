@@ -963,3 +963,75 @@ async def test_dr13_start_during_init_walk(dut):
     await env.quiesce()
     check_writes(env, run)
     env.finish()
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_pending_fills_in_scope(dut):
+    env = maint_env(dut)
+    await env.start()
+    user = user_bits(part=1, core=1)
+    for round_index, op in enumerate((OP_FLUSH, OP_INVALIDATE)):
+        written, read = fresh_lines(env, 300 + round_index, 2, 0x1400)
+
+        # Fills held in memory while the command starts
+        data = random_line_data(env.rng)
+        env.model.serial_write(written, data, PARTIAL, user)
+        read_outcome = env.model.serial_read(read, user)
+        env.sb.use_model = False
+        for line in (written, read):
+            env.mem.hold(line)
+        env.up.write(written, data, PARTIAL, ident=1, user=user)
+        pending = env.up.read(read, ident=2, user=user)
+        pending.expect_data = bytes(read_outcome.data)
+        for line in (written, read):
+            await wait_memory_read(env, line)
+        run = await start_command(env, op, SCOPE_PARTITION, part=1)
+
+        # The walk handles both lines only once their fills have landed.
+        held_from = env.cycle
+        while env.cycle - held_from < env.build.sets + 200:
+            status = await reg_read(env, REG_MAINT_STATUS)
+            if status & STATUS_DONE:
+                env.fail(f"{run.name}: DONE while the fills of lines in scope are held")
+        for line in (written, read):
+            env.mem.release(line)
+        await wait_done(env, run, walk_limit(env, 2))
+        await env.quiesce()
+        check_writes(env, run)
+        await read_all(env, [written, read])
+        await check_counters(env, (1,))
+    env.finish()
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_invalidate_keeps_wbb_entries(dut):
+    env = maint_env(dut)
+    await env.start()
+    user = user_bits(part=1, core=1)
+    set_index = 500 % env.build.sets
+    blockers = await fill_serial(env, set_index - 1, 16, user, 0x1500)
+    full = await fill_serial(env, set_index, 16, user, 0x1500)
+    newcomers = [fresh_lines(env, index, 1, 0x1580)[0] for index in (set_index - 1, set_index)]
+
+    # Two victims in the WBB, the second one unsent behind the first
+    env.mem.aw.pause = True
+    for newcomer in newcomers:
+        outcome = env.model.serial_read(newcomer, user)
+        request = env.up.read(newcomer, ident=1, user=user)
+        request.expect_data = bytes(outcome.data)
+        await env.wait_request(request)
+    victims = [blockers[0], full[0]]
+    run = await start_command(env, OP_INVALIDATE, SCOPE_SLICE)
+    await ClockCycles(env.clock, 100)
+    env.mem.aw.pause = False
+
+    def victims_written():
+        for victim in victims:
+            if victim in env.mem.writes_in_flight.values() or env.mem.data(victim) != env.model.memory[victim]:
+                env.fail(f"{run.name}: DONE before the WBB entry of {victim:#x} was written")
+
+    await wait_done(env, run, walk_limit(env), victims_written)
+    await env.quiesce()
+    await read_all(env, blockers + full + newcomers)
+    await check_counters(env, (1,))
+    env.finish()
