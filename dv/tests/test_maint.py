@@ -300,8 +300,8 @@ async def test_maint_registers(dut):
     await expect_reg(env, REG_IRQ_ENABLE)
     await check_irq(env, "IRQ_ENABLE all ones, nothing pending")
 
-    # A whole-slice clean runs for at least SETS cycles, so BUSY, the refused second start and the
-    # read-only BUSY bit are all seen while it runs.
+    # A whole-slice clean visits every set, so it is still busy for the next dozen accesses, which
+    # see BUSY, the refused second start and the read-only BUSY bit.
     run = await start_command(env, OP_CLEAN, SCOPE_SLICE)
     await expect_reg(env, REG_MAINT_STATUS, "slice clean just started: ")
     await expect_reg(env, REG_MAINT_CMD, "slice clean just started: ")
