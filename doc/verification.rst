@@ -428,9 +428,11 @@ installed one request at a time, because there the way matters.
 Under traffic the model follows data only. A racing image keeps, for every line, the values that a
 read may return. Clean and flush never lose data, so each line keeps one value, and memory must
 afterwards hold the value the line had at the start or a later one. While an invalidate runs, a line
-in its scope may also fall back to any value memory can hold, because the order of a request against
-the visit of its set is free. The invalidate tests keep every set below 16 lines, so nothing is
-evicted and memory holds only what it held before the command. Lines in scope that no request
+in its scope has two sets of values, because the order of a request against the visit of its set is
+free. One holds the values for a visit still to come, and the other the values for a visit already
+made, which start from what memory can hold and take every later write. Once DONE has been seen only
+the second set remains. The invalidate tests keep every set below 16 lines, so nothing is evicted
+and memory holds only what it held before the command. Lines in scope that no request
 touched must then be gone from the cache (or kept, for a clean), and lines out of scope must stay.
 
 .. list-table::

@@ -177,16 +177,18 @@ class Maintenance:
 class RacingImage:
     """Values that a read may return while requests race a maintenance walk.
 
-    Clean and flush never lose data, so a line keeps one value. An invalidate may
-    discard the cached value of a line in its scope at any time while it runs, and
-    the line then reads as any value memory may hold. Every value a line takes may
-    reach memory through an eviction, unless the test keeps its sets from filling
-    and clears write_backs.
+    Clean and flush never lose data, so a line keeps one value. While an invalidate
+    runs, a line in its scope has two sets of values, one for a visit still to come
+    and one for a visit already made, after which the line read as any value memory
+    may hold. Once the command has completed only the second set remains. Every value
+    a line takes may reach memory through an eviction, unless the test keeps its sets
+    from filling and clears write_backs.
     """
 
     def __init__(self, image, memory, lines, write_backs=True):
         self.values = {line: {image(line)} for line in lines}
         self.stored = {line: {memory(line)} for line in lines}
+        self.visited = {}
         self.since_start = {}
         self.image = image
         self.memory = memory
@@ -214,9 +216,13 @@ class RacingImage:
         if self.command.writes_back:
             self.stored[line] |= self.values[line]
         else:
-            self.values[line] |= self.stored[line]
+            self.visited.setdefault(line, set()).update(self.stored[line])
 
     def complete(self):
+        # Every set has been visited by now.
+        for line, values in self.visited.items():
+            self.values[line] = values
+        self.visited = {}
         self.command = None
         self.in_scope = None
 
@@ -226,10 +232,12 @@ class RacingImage:
         if self.write_backs:
             self.stored[line] |= values
         self.since_start.setdefault(line, set()).update(values)
+        if line in self.visited:
+            self.visited[line] = {_merge(value, data, strb) for value in self.visited[line]}
         self._visit(line)
 
     def read(self, line):
-        return frozenset(self._entry(line))
+        return frozenset(self._entry(line) | self.visited.get(line, set()))
 
     def memory_after(self, line):
         """Values memory may hold for a line in scope of a clean or flush once it has completed.

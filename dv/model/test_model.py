@@ -639,9 +639,13 @@ def test_racing_invalidate_allows_either_value():
 
     view.write(line(0), b"\x0a" * 64, 0x1)
     assert view.read(line(0)) == {b"\x0a" + b"\x01" * 63, b"\x0a" + b"\x02" * 63, b"\x01" * 64}
+
+    # Completion leaves only the values of a visit already made
     view.complete()
+    assert view.read(line(0)) == {b"\x0a" + b"\x01" * 63, b"\x01" * 64}
     view.write(line(0), b"\x0b" * 64, 0x2)
-    assert view.read(line(0)) == {b"\x0a\x0b" + b"\x01" * 62, b"\x0a\x0b" + b"\x02" * 62, b"\x01\x0b" + b"\x01" * 62}
+    assert view.read(line(0)) == {b"\x0a\x0b" + b"\x01" * 62, b"\x01\x0b" + b"\x01" * 62}
+    assert view.read(line(1)) == {b"\x03" * 64}
 
 
 def test_racing_flush_keeps_one_value():
