@@ -239,6 +239,15 @@ class RacingImage:
     def read(self, line):
         return frozenset(self._entry(line) | self.visited.get(line, set()))
 
+    def unvisited(self, line):
+        """Values a read may return if the visit of its line is still to come."""
+        return frozenset(self._entry(line))
+
+    def visit_seen(self, line):
+        """A read returned a value that only a visit made before it explains."""
+        if line in self.visited:
+            self.values[line] = set(self.visited[line])
+
     def memory_after(self, line):
         """Values memory may hold for a line in scope of a clean or flush once it has completed.
 

@@ -648,6 +648,16 @@ def test_racing_invalidate_allows_either_value():
     assert view.read(line(1)) == {b"\x03" * 64}
 
 
+def test_racing_read_after_visit():
+    view = RacingImage(lambda at: b"\x02" * 64, lambda at: b"\x01" * 64, [line(0)], write_backs=False)
+    view.start(Command(OP_INVALIDATE, SCOPE_SLICE), lambda at: True)
+    assert view.unvisited(line(0)) == {b"\x02" * 64}
+    view.visit_seen(line(0))
+    assert view.read(line(0)) == {b"\x01" * 64}
+    view.write(line(0), b"\x07" * 64, 0x1)
+    assert view.read(line(0)) == {b"\x07" + b"\x01" * 63, b"\x01" * 64}
+
+
 def test_racing_flush_keeps_one_value():
     view = RacingImage(lambda at: b"\x02" * 64, lambda at: b"\x01" * 64, [line(0)])
     view.start(Command(OP_FLUSH, SCOPE_SLICE), lambda at: True)

@@ -417,6 +417,7 @@ class RaceScoreboard(Scoreboard):
             request.allowed = frozenset([bytes(LINE_BYTES)])
         elif not request.length:
             request.allowed = self.view.read(request.line)
+            request.unvisited = self.view.unvisited(request.line)
 
     def on_write(self, request, cycle):
         super().on_write(request, cycle)
@@ -436,6 +437,8 @@ class RaceScoreboard(Scoreboard):
             closest = min(allowed, key=lambda value: sum(a != b for a, b in zip(value, data)))
             self.env.fail(f"{request.describe()}: read data is none of the {len(allowed)} values allowed, "
                           f"nearest {first_difference(closest, data)}")
+        if data not in getattr(request, "unvisited", allowed):
+            self.view.visit_seen(request.line)
 
 
 def take_over(env, placed, write_backs):
