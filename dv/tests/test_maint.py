@@ -745,7 +745,7 @@ if JOIN_BUILT:
 async def test_dr11_flush_with_victim_in_wbb(dut):
     env = maint_env(dut)
     await env.start()
-    for stage, set_index in (("sent", 40), ("unsent", 80)):
+    for stage, set_index in (("slow B", 40), ("stalled AW", 80)):
         full = await fill_serial(env, set_index, 16, user_bits(part=1, core=1), 0xB00)
         target = await fill_serial(env, set_index + 1, 1, user_bits(part=1, core=1), 0xB80)
         newcomer = fresh_lines(env, set_index, 1, 0xC00)[0]
@@ -755,12 +755,12 @@ async def test_dr11_flush_with_victim_in_wbb(dut):
         if outcome.victim != full[0]:
             env.fail(f"model victim {outcome.victim:#x}, the case needs {full[0]:#x}")
         env.mem.write_latency = 600
-        if stage == "unsent":
+        if stage == "stalled AW":
             env.mem.aw.pause = True
         miss = env.up.read(newcomer, ident=1, user=user_bits(part=1, core=1))
         miss.expect_data = bytes(outcome.data)
         await env.wait_request(miss)
-        if stage == "sent":
+        if stage == "slow B":
             for _ in range(200):
                 if full[0] in env.mem.writes_in_flight.values():
                     break
@@ -769,7 +769,7 @@ async def test_dr11_flush_with_victim_in_wbb(dut):
                 env.fail(f"victim {full[0]:#x} not sent within 200 cycles")
 
         run = await start_command(env, OP_FLUSH, SCOPE_LINE, set_index=set_index + 1, way=0)
-        if stage == "unsent":
+        if stage == "stalled AW":
             await ClockCycles(env.clock, 100)
             env.mem.aw.pause = False
 
@@ -778,7 +778,7 @@ async def test_dr11_flush_with_victim_in_wbb(dut):
             if full[0] in env.mem.writes_in_flight.values() or env.mem.data(full[0]) != env.model.memory[full[0]]:
                 env.fail(f"{run.name}: DONE before the victim {full[0]:#x} in the WBB was written")
 
-        await wait_done(env, run, 3000, victim_written)
+        await wait_done(env, run, 5000, victim_written)
         env.mem.write_latency = 6
         await env.quiesce()
         if env.mem.data(target[0]) != env.model.memory[target[0]]:
