@@ -56,8 +56,11 @@ Features not complete
        default build fail.
    * - Maintenance operations
      - Not built: clean, invalidate and flush, their registers, and the review cases that depend on
-       them (DR-5, DR-11, DR-13, R-2, R-4). ``test_review.test_tp2_write_hit_ahead_of_maintenance_clean``
-       fails on every build because the maintenance registers answer PSLVERR.
+       them (DR-5, DR-11, DR-13, R-2, R-4). Every ``test_maint`` test of the default, lean and
+       small builds, ``test_reset.test_reset_during_maintenance`` and
+       ``test_review.test_tp2_write_hit_ahead_of_maintenance_clean`` fail, because the engine
+       never completes a command. ``test_dr5_join_release_full_set`` needs the join partition
+       as well.
    * - Replay count
      - PIPE_REPLAYS (0x02C) is mapped, but the tag pipeline does not report its replays yet, so the
        count stays zero and ``test_review.test_pipe_replays_counted`` (every build) fails.

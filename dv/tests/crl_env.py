@@ -69,6 +69,10 @@ class CheckError(AssertionError):
 # The predictor's own tests ask for the predictor in the model and fail until then.
 PREDICTOR_IN_SLICE = False
 
+# Nor does it hold the maintenance engine yet, so the shared model keeps its registers unmapped.
+# The maintenance tests ask for a model with the engine and fail until the slice has it.
+MAINTENANCE_IN_SLICE = False
+
 
 # Build under test
 class Build:
@@ -101,7 +105,7 @@ class Build:
     def set_of(self, addr):
         return (addr >> 6) & (self.sets - 1)
 
-    def make_model(self, predictor_active=None):
+    def make_model(self, predictor_active=None, maintenance=MAINTENANCE_IN_SLICE):
         from crl_model import SliceModel
 
         if predictor_active is None:
@@ -113,6 +117,7 @@ class Build:
             predictor_active=self.predictor and predictor_active,
             join=self.join,
             feedback=self.feedback,
+            maintenance=maintenance,
         )
 
 
