@@ -7,9 +7,13 @@ crl_ingress_wake.sv
 crl_ingress_write_queue.sv
 crl_ingress.sv
 crl_tag_array.sv
+crl_predictor.sv
 crl_victim_select.sv
+crl_tag_ways.sv
+crl_tag_choice.sv
 crl_tag_outcome.sv
 crl_tag_match.sv
+crl_tag_occupancy.sv
 crl_tag_pipe.sv
 crl_mshr_quota.sv
 crl_mshr_ar_queue.sv

@@ -210,8 +210,14 @@ module crl_llc_slice
   // Statistics
   stat_event_t                        stat;
   occupancy_t                         occupancy            [      PARTS];
+  // verilator lint_off UNUSEDSIGNAL
+  // The replay counter of the register file is not in this tree yet
+  logic                               replay_event;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Prefetch feedback
+  logic                               feedback_valid;
+  feedback_event_t                    feedback_event;
   feedback_config_t                   feedback_config;
   feedback_status_t                   feedback_status      [      CORES];
 
@@ -268,7 +274,8 @@ module crl_llc_slice
       .SETS        (SETS),
       .MSHRS       (MSHRS),
       .PREDICTOR_EN(PREDICTOR_EN),
-      .JOIN_EN     (JOIN_EN)
+      .JOIN_EN     (JOIN_EN),
+      .FEEDBACK_EN (FEEDBACK_EN)
   ) u_tag_pipe (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
@@ -307,7 +314,10 @@ module crl_llc_slice
       .o_wbb_cmd_valid       (wbb_cmd_valid),
       .o_wbb_cmd             (wbb_cmd),
       .o_stat                (stat),
-      .o_occupancy           (occupancy)
+      .o_occupancy           (occupancy),
+      .o_replay_event        (replay_event),
+      .o_feedback_valid      (feedback_valid),
+      .o_feedback            (feedback_event)
   );
 
   crl_mshr_file #(
@@ -475,15 +485,14 @@ module crl_llc_slice
       .o_irq             (o_irq)
   );
 
-  // Feedback events are not produced by the tag pipeline yet
   crl_feedback #(
       .FEEDBACK_EN(FEEDBACK_EN)
   ) u_feedback (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_config        (feedback_config),
-      .i_event_valid   (1'b0),
-      .i_event         ('0),
+      .i_event_valid   (feedback_valid),
+      .i_event         (feedback_event),
       .o_throttle_valid(o_throttle_valid),
       .o_throttle_level(o_throttle_level),
       .o_status        (feedback_status)

@@ -317,6 +317,43 @@ package crl_pkg;
     way_mask_t    ways;
   } maint_op_t;
 
+  // Way match and allocation choice of one op, made in T2 and checked in T3
+  typedef struct packed {
+    logic       hit;
+    way_t       hit_way;
+    logic       hit_reuse;
+    logic       hit_prefetched;
+    part_t      hit_owner;
+    sig_t       hit_signature;
+    core_t      hit_core;
+    part_t      alloc_part;
+    logic       allowed_any;
+    logic       victim_found;
+    way_t       victim_way;
+    logic       victim_valid;
+    logic       victim_dirty;
+    logic       victim_reuse;
+    part_t      victim_owner;
+    sig_t       victim_signature;
+    line_addr_t victim_line;
+    rrpv_t      insert_rrpv;
+    set_state_t aged_state;
+  } tag_choice_t;
+
+  // Partition that owns a line allocated by an op: the join partition for a join build, the
+  // stash partition for a stash write, else the requester's
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic part_t alloc_part_of(input issue_op_t op, input config_t settings,
+                                          input logic join_built);
+    if (join_built && settings.join_enable && op.join_build) begin
+      return settings.join_part;
+    end else if (op.kind == REQ_WRITE && op.stash) begin
+      return settings.stash_part;
+    end
+    return op.part;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   function automatic logic [BANK_W-1:0] bank_of(input set_t set);
     return set[BANK_W-1:0];
   endfunction

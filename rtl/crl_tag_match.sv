@@ -1,5 +1,8 @@
 // Line compares of one lookup against the MSHRs, fill slots and WBB entries, and the
-// pending-fill ways of its set.
+// pending-fill ways of its set. The MSHR compares run in T1 and are registered, because their
+// pending ways feed the T2 victim choice. An MSHR allocated after that compare with a way
+// writes a tag of its set, so an op of that set is stale anyway, and one without a way is for
+// another line. Fill slot and WBB compares run in T2.
 module crl_tag_match
   import crl_pkg::*;
 #(
@@ -9,9 +12,6 @@ module crl_tag_match
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_valid,
-
-    input line_addr_t i_line,
 
     // verilator lint_off UNUSEDSIGNAL
     // Only the line, way and state fields take part in the compares
@@ -20,66 +20,96 @@ module crl_tag_match
     input wbb_status_t i_wbb_status[WBB_ENTRIES],
     // verilator lint_on UNUSEDSIGNAL
 
-    output logic                       o_mshr_match,
-    output logic      [     MSHRS-1:0] o_mshr_matches,
-    output mshr_idx_t                  o_mshr_index,
-    output way_mask_t                  o_mshr_pending,
-    output logic                       o_fill_match,
-    output fill_idx_t                  o_fill_index,
-    output logic      [FILL_SLOTS-1:0] o_fill_pending,
-    output logic                       o_wbb_match,
-    output wbb_idx_t                   o_wbb_index
+    // T1
+    input logic       i_t1_valid,
+    input line_addr_t i_t1_line,
+
+    // T2
+    input  logic                        i_t2_valid,
+    input  line_addr_t                  i_t2_line,
+    output logic                        o_mshr_match,
+    output logic       [     MSHRS-1:0] o_mshr_matches,
+    output mshr_idx_t                   o_mshr_index,
+    output way_mask_t                   o_mshr_pending,
+    output logic                        o_fill_match,
+    output fill_idx_t                   o_fill_index,
+    output logic       [FILL_SLOTS-1:0] o_fill_pending,
+    output way_mask_t                   o_fill_pending_ways,
+    output logic                        o_wbb_match,
+    output wbb_idx_t                    o_wbb_index
 );
 
-  logic [      MSHRS-1:0] mshr_matches;
-  logic [ FILL_SLOTS-1:0] fill_matches;
-  logic [WBB_ENTRIES-1:0] wbb_matches;
-  logic [WBB_ENTRIES-1:0] wbb_unsent;
-  logic [WBB_ENTRIES-1:0] wbb_chosen;
-  logic [      SET_W-1:0] set;
+  logic      [      MSHRS-1:0] mshr_matches;
+  mshr_idx_t                   mshr_index;
+  way_mask_t                   mshr_pending;
+  logic      [      MSHRS-1:0] mshr_matches_r;
+  mshr_idx_t                   mshr_index_r;
+  way_mask_t                   mshr_pending_r;
+  logic      [ FILL_SLOTS-1:0] fill_matches;
+  logic      [WBB_ENTRIES-1:0] wbb_matches;
+  logic      [WBB_ENTRIES-1:0] wbb_unsent;
+  logic      [WBB_ENTRIES-1:0] wbb_chosen;
+  logic      [      SET_W-1:0] t1_set;
+  logic      [      SET_W-1:0] t2_set;
 
-  assign set = i_line[SET_W-1:0];
+  assign t1_set = i_t1_line[SET_W-1:0];
+  assign t2_set = i_t2_line[SET_W-1:0];
 
-  // MSHRs
+  // MSHRs, in T1
   always_comb begin
-    o_mshr_index   = '0;
-    o_mshr_pending = '0;
+    mshr_index   = '0;
+    mshr_pending = '0;
     for (int index = 0; index < MSHRS; index++) begin
-      mshr_matches[index] = i_mshr_status[index].valid && (i_mshr_status[index].line == i_line);
+      mshr_matches[index] = i_mshr_status[index].valid && (i_mshr_status[index].line == i_t1_line);
       if (mshr_matches[index]) begin
-        o_mshr_index |= mshr_idx_t'(index);
+        mshr_index |= mshr_idx_t'(index);
       end
       if (i_mshr_status[index].valid && !i_mshr_status[index].no_allocate &&
-          (i_mshr_status[index].line[SET_W-1:0] == set)) begin
-        o_mshr_pending[i_mshr_status[index].way] = 1'b1;
+          (i_mshr_status[index].line[SET_W-1:0] == t1_set)) begin
+        mshr_pending[i_mshr_status[index].way] = 1'b1;
       end
     end
   end
 
-  assign o_mshr_match   = (mshr_matches != '0);
-  assign o_mshr_matches = mshr_matches;
+  always_ff @(posedge i_clk) begin
+    if (i_t1_valid) begin
+      mshr_matches_r <= mshr_matches;
+      mshr_index_r   <= mshr_index;
+      mshr_pending_r <= mshr_pending;
+    end
+  end
 
-  // Fill slots
+  assign o_mshr_match   = (mshr_matches_r != '0);
+  assign o_mshr_matches = mshr_matches_r;
+  assign o_mshr_index   = mshr_index_r;
+  assign o_mshr_pending = mshr_pending_r;
+
+  // Fill slots, in T2
   always_comb begin
     o_fill_index = '0;
+    o_fill_pending_ways = '0;
     for (int slot = 0; slot < FILL_SLOTS; slot++) begin
-      fill_matches[slot] = i_fill_status[slot].valid && (i_fill_status[slot].line == i_line);
+      fill_matches[slot] = i_fill_status[slot].valid && (i_fill_status[slot].line == i_t2_line);
       o_fill_pending[slot] = i_fill_status[slot].valid && !i_fill_status[slot].no_allocate &&
-          (i_fill_status[slot].line[SET_W-1:0] == set);
+          (i_fill_status[slot].line[SET_W-1:0] == t2_set);
       if (fill_matches[slot]) begin
         o_fill_index |= fill_idx_t'(slot);
+      end
+      if (o_fill_pending[slot]) begin
+        o_fill_pending_ways[i_fill_status[slot].way] = 1'b1;
       end
     end
   end
 
   assign o_fill_match = (fill_matches != '0);
 
-  // WBB entries. A line can sit in one unsent and one sent entry, and the unsent one is used.
+  // WBB entries, in T2. A line can sit in one unsent and one sent entry, and the unsent one is
+  // used.
   always_comb begin
     o_wbb_index = '0;
     for (int entry = 0; entry < WBB_ENTRIES; entry++) begin
       wbb_matches[entry] = (i_wbb_status[entry].state != WBB_FREE) &&
-          (i_wbb_status[entry].line == i_line);
+          (i_wbb_status[entry].line == i_t2_line);
       wbb_unsent[entry] = wbb_matches[entry] && (i_wbb_status[entry].state != WBB_SENT);
     end
     wbb_chosen = (wbb_unsent != '0) ? wbb_unsent : wbb_matches;
@@ -94,12 +124,12 @@ module crl_tag_match
 
   // Assertions
   a_mshr_match_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(mshr_matches));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_t1_valid |-> $onehot0(mshr_matches));
 
   a_fill_match_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(fill_matches));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_t2_valid |-> $onehot0(fill_matches));
 
   a_wbb_match_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(wbb_chosen));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_t2_valid |-> $onehot0(wbb_chosen));
 
 endmodule

@@ -1,7 +1,8 @@
 // T3 decision of the tag pipeline. We take the lookup precedence stale, fill slot, MSHR, tag
-// hit, WBB, miss, check the resources the chosen action needs against the status seen at the
-// start of the cycle, and either finish the op with its commands to the other units or replay
-// it with the wait kind of the missing resource. A prefetch never waits: it is dropped instead.
+// hit, WBB, miss, check the allocation that T2 chose against the changes made since, check the
+// resources the chosen action needs against the status seen at the start of the cycle, and
+// either finish the op with its commands to the other units or replay it with the wait kind of
+// the missing resource. A prefetch never waits: it is dropped instead.
 module crl_tag_outcome
   import crl_pkg::*;
 (
@@ -13,9 +14,17 @@ module crl_tag_outcome
     input set_t      i_set,
     input logic      i_stale,
 
-    // Way match and internal invalidate
-    input logic      i_hit,
-    input way_t      i_hit_way,
+    // Changes since T2 that an allocation can't take
+    input logic i_state_ahead,
+    input logic i_limits_moved,
+    input logic i_limits_unsure,
+    input logic i_config_changed,
+    input logic i_pending_freed,
+
+    // Way match and allocation choice from T2
+    input tag_choice_t i_choice,
+
+    // Internal invalidate
     input way_t      i_inval_way,
     input fill_idx_t i_inval_slot,
     input logic      i_inval_hit,
@@ -33,17 +42,8 @@ module crl_tag_outcome
     input wbb_status_t  i_wbb,
     // verilator lint_on UNUSEDSIGNAL
 
-    // Allocation
-    input part_t      i_alloc_part,
-    input logic       i_allowed_any,
-    input logic       i_victim_found,
-    input way_t       i_victim_way,
-    input logic       i_victim_valid,
-    input logic       i_victim_dirty,
-    input part_t      i_victim_owner,
-    input line_addr_t i_victim_line,
+    // State word with the op ahead's change
     input set_state_t i_state,
-    input set_state_t i_aged_state,
 
     input write_line_t i_wdata,
 
@@ -60,6 +60,7 @@ module crl_tag_outcome
     // Commands
     output logic         o_result_valid,
     output t3_result_t   o_result,
+    output logic         o_replay_event,
     output logic         o_prefetch_ack_valid,
     output tracker_idx_t o_prefetch_ack_tracker,
     output logic         o_mshr_cmd_valid,
@@ -88,11 +89,16 @@ module crl_tag_outcome
     output logic  o_count_miss,
     output logic  o_count_eviction,
     output logic  o_count_writeback,
-    output part_t o_victim_owner
+    output part_t o_victim_owner,
+    output logic  o_evict_other,
+
+    // Predictor training and feedback
+    output logic            o_train_valid,
+    output pred_index_t     o_train_index,
+    output logic            o_train_increment,
+    output logic            o_feedback_valid,
+    output feedback_event_t o_feedback
 );
-
-
-  localparam rrpv_t RRPV_INSERT = 2'd2;
 
   // Request kinds
   logic is_read;
@@ -142,10 +148,10 @@ module crl_tag_outcome
 
   // Resources of an allocation
   assign need_mshr = !(is_write && i_op.full_line);
-  assign need_wbb = i_victim_valid && i_victim_dirty;
+  assign need_wbb = i_choice.victim_valid && i_choice.victim_dirty;
   assign mshr_ok = i_mshr_free_any &&
-      (is_prefetch ? i_mshr_prefetch_ok[i_alloc_part] : i_mshr_demand_ok[i_alloc_part]);
-  assign wbb_ok = i_wbb_free_any && i_wbb_part_ok[i_victim_owner];
+      (is_prefetch ? i_mshr_prefetch_ok[i_choice.alloc_part] : i_mshr_demand_ok[i_choice.alloc_part]);
+  assign wbb_ok = i_wbb_free_any && i_wbb_part_ok[i_choice.victim_owner];
 
   // Decision
   always_comb begin
@@ -192,7 +198,7 @@ module crl_tag_outcome
         wait_kind  = WAIT_MSHR_IDX;
         wait_index = WAIT_INDEX_W'(i_mshr_index);
       end
-    end else if (i_hit) begin
+    end else if (i_choice.hit) begin
       if (is_prefetch) begin
         finish = 1'b1;
       end else if (!bank_ok) begin
@@ -239,9 +245,13 @@ module crl_tag_outcome
       try_allocate = 1'b1;
     end
 
-    // Miss, or a full-line write overtaking a WBB entry
+    // Miss, or a full-line write overtaking a WBB entry. The victim and the aged word were
+    // chosen in T2, so any change since then that could alter them sends the op round again.
     if (try_allocate) begin
-      if (!i_allowed_any) begin
+      if (i_limits_unsure || (i_choice.allowed_any &&
+                              (i_state_ahead || i_limits_moved || i_config_changed))) begin
+        replay = 1'b1;
+      end else if (!i_choice.allowed_any) begin
         if (is_prefetch) begin
           finish = 1'b1;
         end else if (is_read) begin
@@ -256,7 +266,7 @@ module crl_tag_outcome
           // The unsent entry takes the whole line, so the line keeps one unsent entry
           finish     = 1'b1;
           wbb_action = WBB_MERGE;
-        end else if (i_wbb_free_any && i_wbb_part_ok[i_alloc_part]) begin
+        end else if (i_wbb_free_any && i_wbb_part_ok[i_choice.alloc_part]) begin
           finish         = 1'b1;
           no_allocate    = 1'b1;
           wbb_alloc_data = 1'b1;
@@ -264,9 +274,12 @@ module crl_tag_outcome
           replay    = 1'b1;
           wait_kind = WAIT_WBB_ANY;
         end
-      end else if (!i_victim_found) begin
+      end else if (!i_choice.victim_found) begin
         if (is_prefetch) begin
           finish = 1'b1;
+        end else if (i_pending_freed) begin
+          // The wake of the freed fill slot has already been given
+          replay = 1'b1;
         end else begin
           replay    = 1'b1;
           wait_kind = WAIT_FILL_ANY;
@@ -301,6 +314,8 @@ module crl_tag_outcome
     end
   end
 
+  assign o_replay_event = o_result_valid && replay && (wait_kind == WAIT_NONE);
+
   // Ingress result and prefetch acknowledge
   always_comb begin
     o_result_valid = i_valid && !i_internal;
@@ -328,11 +343,11 @@ module crl_tag_outcome
       o_mshr_cmd.index = i_mshr_match ? i_mshr_index : i_mshr_free_index;
       o_mshr_cmd.line = i_op.line;
       o_mshr_cmd.set = i_set;
-      o_mshr_cmd.way = allocate ? i_victim_way : '0;
+      o_mshr_cmd.way = allocate ? i_choice.victim_way : '0;
       o_mshr_cmd.no_allocate = !merge_mshr && !allocate;
       o_mshr_cmd.prefetch = is_prefetch;
       o_mshr_cmd.promote = merge_mshr && i_mshr.prefetch;
-      o_mshr_cmd.part = i_alloc_part;
+      o_mshr_cmd.part = i_choice.alloc_part;
       o_mshr_cmd.core = i_op.core;
       o_mshr_cmd.read_target = is_read;
       o_mshr_cmd.write_target = is_write;
@@ -353,13 +368,13 @@ module crl_tag_outcome
       o_wbb_cmd.wdata = i_wdata;
       if (allocate && need_wbb) begin
         o_wbb_cmd.alloc = 1'b1;
-        o_wbb_cmd.alloc_line = i_victim_line;
-        o_wbb_cmd.alloc_part = i_victim_owner;
+        o_wbb_cmd.alloc_line = i_choice.victim_line;
+        o_wbb_cmd.alloc_part = i_choice.victim_owner;
       end else if (wbb_alloc_data) begin
         o_wbb_cmd.alloc = 1'b1;
         o_wbb_cmd.alloc_data = 1'b1;
         o_wbb_cmd.alloc_line = i_op.line;
-        o_wbb_cmd.alloc_part = i_alloc_part;
+        o_wbb_cmd.alloc_part = i_choice.alloc_part;
       end
     end
   end
@@ -371,7 +386,7 @@ module crl_tag_outcome
     if (hit_access || allocate) begin
       o_bank_req_valid = 1'b1;
       o_bank_req.set = i_set;
-      o_bank_req.way = allocate ? i_victim_way : i_hit_way;
+      o_bank_req.way = allocate ? i_choice.victim_way : i_choice.hit_way;
       o_bank_req.victim_read = allocate && need_wbb;
       o_bank_req.victim_entry = i_wbb_free_index;
       o_bank_req.data_read = hit_access && is_read;
@@ -404,20 +419,20 @@ module crl_tag_outcome
       o_state_word[i_inval_way].reuse = 1'b0;
     end else if (allocate) begin
       o_tag_write = 1'b1;
-      o_tag_write_way = i_victim_way;
+      o_tag_write_way = i_choice.victim_way;
       o_tag_write_valid = 1'b1;
       o_tag_write_prefetched = is_prefetch;
       o_state_write = 1'b1;
-      o_state_word = i_aged_state;
-      o_state_word[i_victim_way].rrpv = RRPV_INSERT;
-      o_state_word[i_victim_way].dirty = is_write;
-      o_state_word[i_victim_way].reuse = 1'b0;
+      o_state_word = i_choice.aged_state;
+      o_state_word[i_choice.victim_way].rrpv = i_choice.insert_rrpv;
+      o_state_word[i_choice.victim_way].dirty = is_write;
+      o_state_word[i_choice.victim_way].reuse = 1'b0;
     end else if (hit_access) begin
       o_state_write = 1'b1;
-      o_state_word[i_hit_way].rrpv = '0;
-      o_state_word[i_hit_way].reuse = 1'b1;
+      o_state_word[i_choice.hit_way].rrpv = '0;
+      o_state_word[i_choice.hit_way].reuse = 1'b1;
       if (is_write) begin
-        o_state_word[i_hit_way].dirty = 1'b1;
+        o_state_word[i_choice.hit_way].dirty = 1'b1;
       end
     end else if (merge_mshr && is_write && !i_mshr.no_allocate) begin
       // A prefetch allocated the way clean, so the merged write must mark it dirty here
@@ -429,14 +444,45 @@ module crl_tag_outcome
   // Occupancy and counters
   always_comb begin
     o_occ_inc = allocate;
-    o_occ_inc_part = i_alloc_part;
-    o_occ_dec = (allocate && i_victim_valid) || (i_valid && i_internal && i_inval_hit);
-    o_occ_dec_part = allocate ? i_victim_owner : i_inval_owner;
+    o_occ_inc_part = i_choice.alloc_part;
+    o_occ_dec = (allocate && i_choice.victim_valid) || (i_valid && i_internal && i_inval_hit);
+    o_occ_dec_part = allocate ? i_choice.victim_owner : i_inval_owner;
     o_count_hit = hit_access;
     o_count_miss = finish && demand && !hit_access && !(is_write && i_op.no_strobe);
-    o_count_eviction = allocate && i_victim_valid;
+    o_count_eviction = allocate && i_choice.victim_valid;
     o_count_writeback = allocate && need_wbb;
-    o_victim_owner = i_victim_owner;
+    o_victim_owner = i_choice.victim_owner;
+    o_evict_other = allocate && i_choice.victim_valid && (i_choice.victim_owner != i_choice.alloc_part);
+  end
+
+  // Predictor training, on a line's first demand hit or the eviction of a line never reused
+  always_comb begin
+    o_train_valid = 1'b0;
+    o_train_index = pred_index(i_choice.hit_owner, i_choice.hit_signature);
+    o_train_increment = 1'b1;
+    if (hit_access && !i_choice.hit_reuse) begin
+      o_train_valid = 1'b1;
+    end else if (allocate && i_choice.victim_valid && !i_choice.victim_reuse) begin
+      o_train_valid = 1'b1;
+      o_train_index = pred_index(i_choice.victim_owner, i_choice.victim_signature);
+      o_train_increment = 1'b0;
+    end
+  end
+
+  // Feedback event
+  always_comb begin
+    o_feedback_valid = i_valid && !i_internal && finish;
+    o_feedback = '0;
+    o_feedback.core = i_op.core;
+    o_feedback.line = i_op.line;
+    o_feedback.prefetch_alloc = allocate && is_prefetch;
+    o_feedback.victim_valid = allocate && i_choice.victim_valid;
+    o_feedback.victim_line = i_choice.victim_line;
+    o_feedback.demand_miss = demand && o_mshr_cmd_valid && (o_mshr_cmd.cmd == MSHR_ALLOC);
+    o_feedback.used = hit_access && i_choice.hit_prefetched && !i_choice.hit_reuse;
+    o_feedback.used_core = i_choice.hit_core;
+    o_feedback.late = merge_mshr && i_mshr.prefetch;
+    o_feedback.late_core = i_mshr.core;
   end
 
   // Assertions
@@ -445,5 +491,20 @@ module crl_tag_outcome
 
   a_one_decision :
   assert final (!(i_valid && !i_internal) || (finish != replay));
+
+  a_no_allocation_after_state_change :
+  assert final (!(allocate && i_state_ahead));
+
+  a_no_allocation_after_limit_change :
+  assert final (!(allocate && (i_limits_moved || i_limits_unsure)));
+
+  a_no_allocation_after_config_change :
+  assert final (!(allocate && i_config_changed));
+
+  a_no_wait_on_freed_fill :
+  assert final (!(replay && (wait_kind == WAIT_FILL_ANY) && i_pending_freed));
+
+  a_one_training :
+  assert final (!(hit_access && allocate));
 
 endmodule

@@ -1,24 +1,22 @@
 // Tag pipeline of the slice. One op per cycle enters T0 (an internal invalidate first, then
-// ingress), reads the tag and state arrays, compares its line against the ways and the MSHR,
-// fill slot and WBB status in T2, and is decided in T3, which is the only stage that changes
-// anything. Tag and state writes land one cycle later from the T4 register. Younger ops of the
-// same set take the T4 state word by forwarding, and are replayed if a tag write passes them.
+// ingress) and reads the tag, state and predictor arrays. T2 compares the line against the
+// ways and the MSHR, fill slot and WBB status and chooses the victim, and T3 checks that
+// choice against the op directly ahead and decides, which is the only place anything changes.
+// Tag and state writes land from the T4 register, where T0, T1 and T2 take them for their set.
 module crl_tag_pipe
   import crl_pkg::*;
 #(
     parameter int unsigned SETS = 2048,
     parameter int unsigned MSHRS = 48,
-    // verilator lint_off UNUSEDPARAM
-    // The predictor and the join partition are not built yet, so both have no effect
     parameter bit PREDICTOR_EN = 1'b1,
-    parameter bit JOIN_EN = 1'b1
-    // verilator lint_on UNUSEDPARAM
+    parameter bit JOIN_EN = 1'b1,
+    parameter bit FEEDBACK_EN = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // verilator lint_off UNUSEDSIGNAL
-    // Only the allocation limits and the stash partition are used here
+    // Only the allocation settings are used here
     input  config_t i_config,
     // verilator lint_on UNUSEDSIGNAL
     output logic    o_init_done,
@@ -68,24 +66,20 @@ module crl_tag_pipe
     output logic                    o_wbb_cmd_valid,
     output wbb_cmd_t                o_wbb_cmd,
 
-    // Statistics
-    output stat_event_t o_stat,
-    output occupancy_t  o_occupancy[PARTS]
+    // Statistics and feedback
+    output stat_event_t     o_stat,
+    output occupancy_t      o_occupancy     [PARTS],
+    output logic            o_replay_event,
+    output logic            o_feedback_valid,
+    output feedback_event_t o_feedback
 );
 
   localparam int unsigned SET_W = $clog2(SETS);
   localparam int unsigned TAG_W = LINE_ADDR_W - SET_W;
 
-  // Tag word fields, low to high
-  localparam int unsigned VALID_BIT = TAG_W;
-  localparam int unsigned OWNER_LSB = VALID_BIT + 1;
-  localparam int unsigned SIG_LSB = OWNER_LSB + PART_W;
-  localparam int unsigned CORE_LSB = SIG_LSB + SIG_W;
-  localparam int unsigned PREFETCHED_BIT = CORE_LSB + CORE_W;
-  localparam int unsigned TAG_WORD_W = PREFETCHED_BIT + 1;
-
-  // Stage distance from the T3 decision of an allocation to its empty T3 slot
-  localparam int unsigned EMPTY_SLOT_DELAY = 4;
+  // Tag word, low to high: tag, valid, owner, core, prefetched, and the signature when the
+  // predictor is built
+  localparam int unsigned TAG_WORD_W = TAG_W + 1 + PART_W + CORE_W + 1 + (PREDICTOR_EN ? SIG_W : 0);
 
   typedef logic [SET_W-1:0] pipe_set_t;
   typedef logic [TAG_W-1:0] pipe_tag_t;
@@ -102,128 +96,138 @@ module crl_tag_pipe
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  logic                          init_done;
+  logic                             init_done;
+  logic                             tag_init_done;
 
   // T0
-  logic                          t0_valid;
-  logic                          t0_internal;
-  issue_op_t                     t0_op;
-  pipe_set_t                     t0_set;
-  logic                          inval_wait_r;
+  logic                             t0_valid;
+  logic                             t0_internal;
+  issue_op_t                        t0_op;
+  pipe_set_t                        t0_set;
+  logic                             inval_wait_r;
 
   // T1
-  logic                          t1_valid_r;
-  logic                          t1_internal_r;
-  issue_op_t                     t1_op_r;
-  way_t                          t1_inval_way_r;
-  fill_idx_t                     t1_inval_slot_r;
-  logic                          t1_forwarded_r;
-  set_state_t                    t1_state_r;
-  pipe_set_t                     t1_set;
-  tag_word_t                     ram_tag_words        [            WAYS];
-  set_state_t                    ram_state;
+  logic                             t1_valid_r;
+  logic                             t1_internal_r;
+  issue_op_t                        t1_op_r;
+  way_t                             t1_inval_way_r;
+  fill_idx_t                        t1_inval_slot_r;
+  logic                             t1_forwarded_r;
+  set_state_t                       t1_state_r;
+  pipe_set_t                        t1_set;
+  tag_word_t                        ram_tag_words        [ WAYS];
+  set_state_t                       ram_state;
+  logic                             lookup_distant;
 
   // T2
-  logic                          t2_valid_r;
-  logic                          t2_internal_r;
-  issue_op_t                     t2_op_r;
-  way_t                          t2_inval_way_r;
-  fill_idx_t                     t2_inval_slot_r;
-  logic                          t2_stale_r;
-  set_state_t                    t2_state_r;
-  tag_word_t                     t2_tag_words_r       [            WAYS];
-  pipe_set_t                     t2_set;
-  pipe_tag_t                     t2_tag;
-  way_mask_t                     t2_hits;
-  way_mask_t                     t2_valid_ways;
-  way_t                          t2_hit_way;
-  logic                          t2_mshr_match;
-  logic         [     MSHRS-1:0] t2_mshr_matches;
-  mshr_idx_t                     t2_mshr_index;
-  way_mask_t                     t2_mshr_pending;
-  logic                          t2_fill_match;
-  fill_idx_t                     t2_fill_index;
-  logic         [FILL_SLOTS-1:0] t2_fill_pending;
-  logic                          t2_wbb_match;
-  wbb_idx_t                      t2_wbb_index;
+  logic                             t2_valid_r;
+  logic                             t2_internal_r;
+  issue_op_t                        t2_op_r;
+  way_t                             t2_inval_way_r;
+  fill_idx_t                        t2_inval_slot_r;
+  logic                             t2_stale_r;
+  logic                             t2_ahead_r;
+  logic                             t2_distant_r;
+  set_state_t                       t2_state_r;
+  tag_word_t                        t2_tag_words_r       [ WAYS];
+  pipe_set_t                        t2_set;
+  logic                             t2_stale;
+  set_state_t                       t2_state;
+  way_mask_t                        t2_hits;
+  part_t                            t2_owners            [ WAYS];
+  logic                             t2_mshr_match;
+  logic            [     MSHRS-1:0] t2_mshr_matches;
+  mshr_idx_t                        t2_mshr_index;
+  way_mask_t                        t2_mshr_pending;
+  logic                             t2_fill_match;
+  fill_idx_t                        t2_fill_index;
+  logic            [FILL_SLOTS-1:0] t2_fill_pending;
+  way_mask_t                        t2_fill_pending_ways;
+  logic                             t2_wbb_match;
+  wbb_idx_t                         t2_wbb_index;
+  logic                             t2_may_write_tag;
+
+  // T2 allocation choice
+  way_mask_t                        t2_candidates;
+  logic            [     PARTS-1:0] t2_alloc_one_hot;
+  logic            [     PARTS-1:0] t2_guard_parts;
+
 
   // T3
-  logic                          t3_valid_r;
-  logic                          t3_internal_r;
-  issue_op_t                     t3_op_r;
-  way_t                          t3_inval_way_r;
-  fill_idx_t                     t3_inval_slot_r;
-  logic                          t3_stale_r;
-  logic                          t3_behind_r;
-  set_state_t                    t3_state_r;
-  way_mask_t                     t3_valid_ways_r;
-  part_t                         t3_owners_r          [            WAYS];
-  pipe_tag_t                     t3_tags_r            [            WAYS];
-  way_mask_t                     t3_hits_r;
-  way_t                          t3_hit_way_r;
-  logic                          t3_mshr_match_r;
-  mshr_idx_t                     t3_mshr_index_r;
-  logic         [     MSHRS-1:0] t3_mshr_matches_r;
-  mshr_status_t                  t3_mshr;
-  way_mask_t                     t3_mshr_pending_r;
-  logic                          t3_fill_match_r;
-  fill_idx_t                     t3_fill_index_r;
-  logic         [FILL_SLOTS-1:0] t3_fill_pending_r;
-  logic                          t3_wbb_match_r;
-  wbb_idx_t                      t3_wbb_index_r;
-  pipe_set_t                     t3_set;
-  logic                          t3_stale;
-  set_state_t                    t3_state;
-  logic                          t3_may_write_tag;
-  part_t                         t3_alloc_part;
-  way_mask_t                     t3_pending;
-  way_mask_t                     t3_allowed;
-  way_mask_t                     t3_candidates;
-  logic                          t3_victim_found;
-  way_t                          t3_victim_way;
-  set_state_t                    t3_aged_state;
-  logic         [     PARTS-1:0] at_max;
-  logic         [     PARTS-1:0] protected_part;
+  tag_choice_t                      t2_choice;
+  tag_choice_t                      t3_choice_r;
+  logic                             t3_valid_r;
+  logic                             t3_internal_r;
+  issue_op_t                        t3_op_r;
+  way_t                             t3_inval_way_r;
+  fill_idx_t                        t3_inval_slot_r;
+  logic                             t3_inval_hit_r;
+  part_t                            t3_inval_owner_r;
+  logic                             t3_stale_r;
+  logic                             t3_behind_r;
+  logic                             t3_may_write_tag_r;
+  set_state_t                       t3_state_r;
+  logic                             t3_mshr_match_r;
+  mshr_idx_t                        t3_mshr_index_r;
+  logic            [     MSHRS-1:0] t3_mshr_matches_r;
+  way_mask_t                        t3_mshr_pending_r;
+  logic                             t3_fill_match_r;
+  fill_idx_t                        t3_fill_index_r;
+  logic            [FILL_SLOTS-1:0] t3_fill_pending_r;
+  logic                             t3_wbb_match_r;
+  wbb_idx_t                         t3_wbb_index_r;
+  way_mask_t                        t3_candidates_r;
+  logic            [     PARTS-1:0] t3_alloc_one_hot_r;
+  logic            [     PARTS-1:0] t3_guard_parts_r;
+  logic                             t3_unsure_r;
+  pipe_set_t                        t3_set;
+  logic                             t3_stale;
+  logic                             t3_state_ahead;
+  set_state_t                       t3_state;
+  mshr_status_t                     t3_mshr;
+  logic                             t3_limits_moved;
+  logic                             t3_pending_freed;
+
+  // Partition limits and register writes
+  logic            [     PARTS-1:0] at_max;
+  logic            [     PARTS-1:0] protected_part;
+  logic            [     PARTS-1:0] onto_max;
+  logic            [     PARTS-1:0] onto_min;
+  logic                             limits_unsure;
+  logic                             config_changed;
 
   // T3 decision
-  logic                          tag_write;
-  way_t                          tag_write_way;
-  logic                          tag_write_valid;
-  logic                          tag_write_prefetched;
-  logic                          state_write;
-  set_state_t                    state_word;
-  logic                          occ_inc;
-  part_t                         occ_inc_part;
-  logic                          occ_dec;
-  part_t                         occ_dec_part;
-  logic                          count_hit;
-  logic                          count_miss;
-  logic                          count_eviction;
-  logic                          count_writeback;
-  part_t                         victim_owner;
+  logic                             tag_write;
+  way_t                             tag_write_way;
+  logic                             tag_write_valid;
+  logic                             tag_write_prefetched;
+  logic                             state_write;
+  set_state_t                       state_word;
+  logic                             occ_inc;
+  part_t                            occ_inc_part;
+  logic                             occ_dec;
+  part_t                            occ_dec_part;
+  logic            [       WAY_W:0] dec_counts           [PARTS];
+  logic                             count_hit;
+  logic                             count_miss;
+  logic                             count_eviction;
+  logic                             count_writeback;
+  part_t                            victim_owner;
+  logic                             evict_other;
+  logic                             train_valid;
+  pred_index_t                      train_index;
+  logic                             train_increment;
+  logic                             feedback_valid;
+  feedback_event_t                  feedback;
 
   // T4 write register
-  logic                          t4_tag_we_r;
-  logic                          t4_state_we_r;
-  pipe_set_t                     t4_set_r;
-  way_t                          t4_way_r;
-  tag_word_t                     t4_tag_word_r;
-  set_state_t                    t4_state_r;
-
-  // Occupancy and statistics
-  occupancy_t                    occupancy_r          [           PARTS];
-  logic         [     PARTS-1:0] occ_up_r;
-  logic         [     PARTS-1:0] occ_down_r;
-  occupancy_t                    occupancy_nxt        [           PARTS];
-  logic         [     PARTS-1:0] at_max_up_r;
-  logic         [     PARTS-1:0] at_max_same_r;
-  logic         [     PARTS-1:0] at_max_down_r;
-  logic         [     PARTS-1:0] protected_up_r;
-  logic         [     PARTS-1:0] protected_same_r;
-  logic         [     PARTS-1:0] protected_down_r;
-  stat_event_t                   t3_stat;
-  stat_event_t                   deferred_stat;
-  stat_event_t                   deferred_stat_r      [EMPTY_SLOT_DELAY];
+  tag_word_t                        new_tag_word;
+  logic                             t4_tag_we_r;
+  logic                             t4_state_we_r;
+  pipe_set_t                        t4_set_r;
+  way_t                             t4_way_r;
+  tag_word_t                        t4_tag_word_r;
+  set_state_t                       t4_state_r;
 
   // Arrays and init walk
   crl_tag_array #(
@@ -232,7 +236,7 @@ module crl_tag_pipe
   ) u_tag_array (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .o_init_done       (init_done),
+      .o_init_done       (tag_init_done),
       .i_read_en         (t0_valid),
       .i_read_set        (t0_set),
       .o_tag_words       (ram_tag_words),
@@ -245,16 +249,43 @@ module crl_tag_pipe
       .i_write_set       (t4_set_r)
   );
 
+  assign init_done   = tag_init_done;
   assign o_init_done = init_done;
+
+  // Insertion predictor
+  // At fewer than 2,048 sets the tag walk ends before the predictor's own walk. Until that
+  // one ends, every counter reads as zero and training is dropped by the unit.
+  if (PREDICTOR_EN) begin : g_predictor
+    logic predictor_ready;
+    logic predictor_distant;
+
+    crl_predictor u_predictor (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .o_init_done      (predictor_ready),
+        .i_lookup_valid   (t0_valid && !t0_internal),
+        .i_lookup_index   (pred_index(alloc_part_of(t0_op, i_config, JOIN_EN), t0_op.signature)),
+        .o_lookup_distant (predictor_distant),
+        .i_train_valid    (train_valid && predictor_ready),
+        .i_train_index    (train_index),
+        .i_train_increment(train_increment)
+    );
+
+    assign lookup_distant = !predictor_ready || predictor_distant;
+  end else begin : g_no_predictor
+    // verilator lint_off UNUSEDSIGNAL
+    // Training has no counter to update without the predictor
+    logic unused_training;
+    assign unused_training = ^{train_valid, train_index, train_increment};
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign lookup_distant  = 1'b0;
+  end
 
   // T0: op selection and grant
   // A lookup that missed, or an internal op, may write a tag from T4 in the next cycle, when
   // the one-port tag RAMs cannot be read, so the T0 slot behind it is kept empty.
-  assign t3_may_write_tag = t3_valid_r && (t3_internal_r ||
-      (!t3_stale_r && (t3_hits_r == '0) && !t3_mshr_match_r && !t3_fill_match_r &&
-       !(t3_op_r.kind == REQ_WRITE && t3_op_r.no_strobe)));
-
-  assign o_grant = init_done && !inval_wait_r && !t3_may_write_tag;
+  assign o_grant = init_done && !inval_wait_r && !t3_may_write_tag_r;
 
   // The internal op takes any T0 slot that ingress left empty and no tag write occupies
   assign t0_internal = i_inval_valid && init_done && !i_issue_valid && !t4_tag_we_r;
@@ -317,6 +348,8 @@ module crl_tag_pipe
       t2_inval_way_r  <= t1_inval_way_r;
       t2_inval_slot_r <= t1_inval_slot_r;
       t2_stale_r      <= t4_tag_we_r && (t4_set_r == t1_set);
+      t2_ahead_r      <= t3_valid_r && (t3_set == t1_set);
+      t2_distant_r    <= lookup_distant;
       t2_tag_words_r  <= ram_tag_words;
       if (t4_state_we_r && (t4_set_r == t1_set)) begin
         t2_state_r <= t4_state_r;
@@ -328,42 +361,62 @@ module crl_tag_pipe
     end
   end
 
-  // T2: way, MSHR, fill slot and WBB compares
-  assign t2_set = set_of(t2_op_r.line);
-  assign t2_tag = tag_of(t2_op_r.line);
-
-  always_comb begin
-    t2_hit_way = '0;
-    for (int way = 0; way < WAYS; way++) begin
-      t2_valid_ways[way] = t2_tag_words_r[way][VALID_BIT];
-      t2_hits[way] = t2_valid_ways[way] && (t2_tag_words_r[way][TAG_W-1:0] == t2_tag);
-      if (t2_hits[way]) begin
-        t2_hit_way |= way_t'(way);
-      end
-    end
-  end
+  // T2: the op two ahead writes from T4 now, and the set compare was made a cycle early
+  assign t2_set   = set_of(t2_op_r.line);
+  assign t2_stale = t2_stale_r || (t2_ahead_r && t4_tag_we_r);
+  assign t2_state = (t2_ahead_r && t4_state_we_r) ? t4_state_r : t2_state_r;
 
   crl_tag_match #(
       .SETS (SETS),
       .MSHRS(MSHRS)
   ) u_match (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_valid       (t2_valid_r),
-      .i_line        (t2_op_r.line),
-      .i_mshr_status (i_mshr_status),
-      .i_fill_status (i_fill_status),
-      .i_wbb_status  (i_wbb_status),
-      .o_mshr_match  (t2_mshr_match),
-      .o_mshr_matches(t2_mshr_matches),
-      .o_mshr_index  (t2_mshr_index),
-      .o_mshr_pending(t2_mshr_pending),
-      .o_fill_match  (t2_fill_match),
-      .o_fill_index  (t2_fill_index),
-      .o_fill_pending(t2_fill_pending),
-      .o_wbb_match   (t2_wbb_match),
-      .o_wbb_index   (t2_wbb_index)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_mshr_status      (i_mshr_status),
+      .i_fill_status      (i_fill_status),
+      .i_wbb_status       (i_wbb_status),
+      .i_t1_valid         (t1_valid_r),
+      .i_t1_line          (t1_op_r.line),
+      .i_t2_valid         (t2_valid_r),
+      .i_t2_line          (t2_op_r.line),
+      .o_mshr_match       (t2_mshr_match),
+      .o_mshr_matches     (t2_mshr_matches),
+      .o_mshr_index       (t2_mshr_index),
+      .o_mshr_pending     (t2_mshr_pending),
+      .o_fill_match       (t2_fill_match),
+      .o_fill_index       (t2_fill_index),
+      .o_fill_pending     (t2_fill_pending),
+      .o_fill_pending_ways(t2_fill_pending_ways),
+      .o_wbb_match        (t2_wbb_match),
+      .o_wbb_index        (t2_wbb_index)
   );
+
+  crl_tag_choice #(
+      .SETS        (SETS),
+      .JOIN_EN     (JOIN_EN),
+      .PREDICTOR_EN(PREDICTOR_EN)
+  ) u_choice (
+      .i_valid        (t2_valid_r && !t2_internal_r),
+      .i_config       (i_config),
+      .i_op           (t2_op_r),
+      .i_tag_words    (t2_tag_words_r),
+      .i_state        (t2_state),
+      .i_pending      (t2_mshr_pending | t2_fill_pending_ways),
+      .i_at_max       (at_max),
+      .i_protected    (protected_part),
+      .i_distant      (t2_distant_r),
+      .o_choice       (t2_choice),
+      .o_hits         (t2_hits),
+      .o_owners       (t2_owners),
+      .o_candidates   (t2_candidates),
+      .o_alloc_one_hot(t2_alloc_one_hot),
+      .o_guard_parts  (t2_guard_parts)
+  );
+
+  // A lookup that finds no way, MSHR or fill slot can allocate, so it reserves the T0 slot
+  // after its T3
+  assign t2_may_write_tag = t2_internal_r || (!t2_stale && (t2_hits == '0) && !t2_mshr_match &&
+      !t2_fill_match && !(t2_op_r.kind == REQ_WRITE && t2_op_r.no_strobe));
 
   // Write data is read from the request table now and arrives in T3
   assign o_wdata_rd_en = t2_valid_r && !t2_internal_r && (t2_op_r.kind == REQ_WRITE) &&
@@ -374,58 +427,56 @@ module crl_tag_pipe
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       t3_valid_r <= 1'b0;
+      t3_may_write_tag_r <= 1'b0;
     end else begin
       t3_valid_r <= t2_valid_r;
+      t3_may_write_tag_r <= t2_valid_r && t2_may_write_tag;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (t2_valid_r) begin
-      t3_internal_r     <= t2_internal_r;
-      t3_op_r           <= t2_op_r;
-      t3_inval_way_r    <= t2_inval_way_r;
-      t3_inval_slot_r   <= t2_inval_slot_r;
-      t3_stale_r        <= t2_stale_r || (t4_tag_we_r && (t4_set_r == t2_set));
-      t3_state_r        <= (t4_state_we_r && (t4_set_r == t2_set)) ? t4_state_r : t2_state_r;
-      t3_behind_r       <= t3_valid_r && (t3_set == t2_set);
-      t3_valid_ways_r   <= t2_valid_ways;
-      t3_hits_r         <= t2_hits;
-      t3_hit_way_r      <= t2_hit_way;
-      t3_mshr_match_r   <= t2_mshr_match;
-      t3_mshr_index_r   <= t2_mshr_index;
-      t3_mshr_matches_r <= t2_mshr_matches;
-      t3_mshr_pending_r <= t2_mshr_pending;
-      t3_fill_match_r   <= t2_fill_match;
-      t3_fill_index_r   <= t2_fill_index;
-      t3_fill_pending_r <= t2_fill_pending;
-      t3_wbb_match_r    <= t2_wbb_match;
-      t3_wbb_index_r    <= t2_wbb_index;
-      for (int way = 0; way < WAYS; way++) begin
-        t3_owners_r[way] <= t2_tag_words_r[way][OWNER_LSB+:PART_W];
-        t3_tags_r[way]   <= t2_tag_words_r[way][TAG_W-1:0];
-      end
+      t3_internal_r      <= t2_internal_r;
+      t3_op_r            <= t2_op_r;
+      t3_inval_way_r     <= t2_inval_way_r;
+      t3_inval_slot_r    <= t2_inval_slot_r;
+      t3_inval_hit_r     <= t2_hits[t2_inval_way_r];
+      t3_inval_owner_r   <= t2_owners[t2_inval_way_r];
+      t3_stale_r         <= t2_stale;
+      t3_state_r         <= t2_state;
+      t3_behind_r        <= t3_valid_r && (t3_set == t2_set);
+      t3_mshr_match_r    <= t2_mshr_match;
+      t3_mshr_index_r    <= t2_mshr_index;
+      t3_mshr_matches_r  <= t2_mshr_matches;
+      t3_mshr_pending_r  <= t2_mshr_pending;
+      t3_fill_match_r    <= t2_fill_match;
+      t3_fill_index_r    <= t2_fill_index;
+      t3_fill_pending_r  <= t2_fill_pending;
+      t3_wbb_match_r     <= t2_wbb_match;
+      t3_wbb_index_r     <= t2_wbb_index;
+      t3_choice_r        <= t2_choice;
+      t3_candidates_r    <= t2_candidates;
+      t3_guard_parts_r   <= t2_guard_parts;
+      t3_unsure_r        <= limits_unsure;
+      t3_alloc_one_hot_r <= t2_alloc_one_hot;
     end
   end
 
-  // T3: forwarding from the op ahead, candidates and victim
+  // T3: changes made by the op directly ahead, which sits in T4 now
   assign t3_set = set_of(t3_op_r.line);
-
-  // The op ahead sits in T4 now, so its writes are the only ones we have not yet seen
   assign t3_stale = t3_stale_r || (t3_behind_r && t4_tag_we_r);
-  assign t3_state = (t3_behind_r && t4_state_we_r) ? t4_state_r : t3_state_r;
+  assign t3_state_ahead = t3_behind_r && t4_state_we_r;
 
-  // Stash writes allocate in the stash partition
-  assign t3_alloc_part = (t3_op_r.kind == REQ_WRITE && t3_op_r.stash) ?
-      i_config.stash_part : t3_op_r.part;
+  // The word of the op ahead holds every change that this op's word holds, and its own
+  assign t3_state = t3_state_ahead ? t4_state_r : t3_state_r;
 
-  // Fill slots freed since T2 no longer hold their way. An MSHR freed since T2 has handed its
-  // way to a fill slot, so its bit stays set.
+  assign t3_limits_moved = ((onto_max & t3_alloc_one_hot_r) | (onto_min & t3_guard_parts_r)) != '0;
+
+  // A fill slot that was pending in T2 and is free now has already woken its waiters
   always_comb begin
-    t3_pending = t3_mshr_pending_r;
+    t3_pending_freed = 1'b0;
     for (int slot = 0; slot < FILL_SLOTS; slot++) begin
-      if (t3_fill_pending_r[slot] && i_fill_status[slot].valid) begin
-        t3_pending[i_fill_status[slot].way] = 1'b1;
-      end
+      t3_pending_freed |= t3_fill_pending_r[slot] && !i_fill_status[slot].valid;
     end
   end
 
@@ -439,45 +490,6 @@ module crl_tag_pipe
     end
   end
 
-  // Occupancy limits from counts that hold every older allocation
-  // The last T3 change is still in its event register. The limits are compared one cycle
-  // ahead for each change it can be, so T3 only picks one of three registered bits.
-  always_comb begin
-    for (int part = 0; part < PARTS; part++) begin
-      if (occ_up_r[part] && !occ_down_r[part]) begin
-        at_max[part] = at_max_up_r[part];
-        protected_part[part] = protected_up_r[part];
-      end else if (occ_down_r[part] && !occ_up_r[part]) begin
-        at_max[part] = at_max_down_r[part];
-        protected_part[part] = protected_down_r[part];
-      end else begin
-        at_max[part] = at_max_same_r[part];
-        protected_part[part] = protected_same_r[part];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int way = 0; way < WAYS; way++) begin
-      logic own_line;
-      own_line = t3_valid_ways_r[way] && (t3_owners_r[way] == t3_alloc_part);
-      t3_allowed[way] = i_config.way_mask[t3_alloc_part][way] &&
-          !(t3_valid_ways_r[way] && !own_line && protected_part[t3_owners_r[way]]) &&
-          (!at_max[t3_alloc_part] || own_line);
-    end
-  end
-
-  assign t3_candidates = t3_allowed & ~t3_pending;
-
-  crl_victim_select u_victim_select (
-      .i_candidates(t3_candidates),
-      .i_valid     (t3_valid_ways_r),
-      .i_state     (t3_state),
-      .o_found     (t3_victim_found),
-      .o_victim    (t3_victim_way),
-      .o_aged_state(t3_aged_state)
-  );
-
   // T3: outcome and commands
   crl_tag_outcome u_outcome (
       .i_valid               (t3_valid_r),
@@ -485,12 +497,16 @@ module crl_tag_pipe
       .i_op                  (t3_op_r),
       .i_set                 (set_t'(t3_set)),
       .i_stale               (t3_stale),
-      .i_hit                 (t3_hits_r != '0),
-      .i_hit_way             (t3_hit_way_r),
+      .i_state_ahead         (t3_state_ahead),
+      .i_limits_moved        (t3_limits_moved),
+      .i_limits_unsure       (t3_unsure_r),
+      .i_config_changed      (config_changed),
+      .i_pending_freed       (t3_pending_freed),
+      .i_choice              (t3_choice_r),
       .i_inval_way           (t3_inval_way_r),
       .i_inval_slot          (t3_inval_slot_r),
-      .i_inval_hit           (t3_hits_r[t3_inval_way_r]),
-      .i_inval_owner         (t3_owners_r[t3_inval_way_r]),
+      .i_inval_hit           (t3_inval_hit_r),
+      .i_inval_owner         (t3_inval_owner_r),
       .i_mshr_match          (t3_mshr_match_r),
       .i_mshr_index          (t3_mshr_index_r),
       .i_mshr                (t3_mshr),
@@ -500,16 +516,7 @@ module crl_tag_pipe
       .i_wbb_match           (t3_wbb_match_r),
       .i_wbb_index           (t3_wbb_index_r),
       .i_wbb                 (i_wbb_status[t3_wbb_index_r]),
-      .i_alloc_part          (t3_alloc_part),
-      .i_allowed_any         (t3_allowed != '0),
-      .i_victim_found        (t3_victim_found),
-      .i_victim_way          (t3_victim_way),
-      .i_victim_valid        (t3_valid_ways_r[t3_victim_way]),
-      .i_victim_dirty        (t3_state[t3_victim_way].dirty),
-      .i_victim_owner        (t3_owners_r[t3_victim_way]),
-      .i_victim_line         ({t3_tags_r[t3_victim_way], t3_set}),
       .i_state               (t3_state),
-      .i_aged_state          (t3_aged_state),
       .i_wdata               (i_wdata),
       .i_mshr_free_any       (i_mshr_free_any),
       .i_mshr_free_index     (i_mshr_free_index),
@@ -521,6 +528,7 @@ module crl_tag_pipe
       .i_bank_space          (i_bank_space),
       .o_result_valid        (o_result_valid),
       .o_result              (o_result),
+      .o_replay_event        (o_replay_event),
       .o_prefetch_ack_valid  (o_prefetch_ack_valid),
       .o_prefetch_ack_tracker(o_prefetch_ack_tracker),
       .o_mshr_cmd_valid      (o_mshr_cmd_valid),
@@ -545,7 +553,13 @@ module crl_tag_pipe
       .o_count_miss          (count_miss),
       .o_count_eviction      (count_eviction),
       .o_count_writeback     (count_writeback),
-      .o_victim_owner        (victim_owner)
+      .o_victim_owner        (victim_owner),
+      .o_evict_other         (evict_other),
+      .o_train_valid         (train_valid),
+      .o_train_index         (train_index),
+      .o_train_increment     (train_increment),
+      .o_feedback_valid      (feedback_valid),
+      .o_feedback            (feedback)
   );
 
   // T4 write register
@@ -564,113 +578,68 @@ module crl_tag_pipe
       t4_set_r <= t3_set;
       t4_way_r <= tag_write_way;
       t4_state_r <= state_word;
-      t4_tag_word_r <= '0;
-      if (tag_write_valid) begin
-        t4_tag_word_r[TAG_W-1:0]         <= tag_of(t3_op_r.line);
-        t4_tag_word_r[VALID_BIT]         <= 1'b1;
-        t4_tag_word_r[OWNER_LSB+:PART_W] <= t3_alloc_part;
-        t4_tag_word_r[SIG_LSB+:SIG_W]    <= t3_op_r.signature;
-        t4_tag_word_r[CORE_LSB+:CORE_W]  <= t3_op_r.core;
-        t4_tag_word_r[PREFETCHED_BIT]    <= tag_write_prefetched;
-      end
+      t4_tag_word_r <= tag_write_valid ? new_tag_word : '0;
     end
   end
 
-  // Occupancy
-  // The T3 change is registered as it comes and counted one cycle later, because T3 decides
-  // it too late for the adders.
+  // The cast drops the signature field when the predictor is not built
+  assign new_tag_word = tag_word_t'({
+    t3_op_r.signature,
+    tag_write_prefetched,
+    t3_op_r.core,
+    t3_choice_r.alloc_part,
+    1'b1,
+    tag_of(t3_op_r.line)
+  });
+
+  // Occupancy, limits and statistics
   always_comb begin
     for (int part = 0; part < PARTS; part++) begin
-      occupancy_nxt[part] = occupancy_r[part];
-      if (occ_up_r[part] && !occ_down_r[part]) begin
-        occupancy_nxt[part] = occupancy_r[part] + OCC_W'(1);
-      end else if (occ_down_r[part] && !occ_up_r[part]) begin
-        occupancy_nxt[part] = occupancy_r[part] - OCC_W'(1);
-      end
+      dec_counts[part] = (WAY_W + 1)'(occ_dec && (occ_dec_part == part_t'(part)));
     end
   end
 
+  crl_tag_occupancy #(
+      .SETS(SETS)
+  ) u_occupancy (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_config         (i_config),
+      .i_inc            (occ_inc),
+      .i_inc_part       (occ_inc_part),
+      .i_dec_counts     (dec_counts),
+      .i_evict_other    (evict_other),
+      .i_evict_part     (victim_owner),
+      .o_at_max         (at_max),
+      .o_protected      (protected_part),
+      .o_onto_max       (onto_max),
+      .o_onto_min       (onto_min),
+      .o_unsure         (limits_unsure),
+      .o_config_changed (config_changed),
+      .o_occupancy      (o_occupancy),
+      .i_count_hit      (count_hit),
+      .i_count_miss     (count_miss),
+      .i_count_eviction (count_eviction),
+      .i_count_writeback(count_writeback),
+      .i_request_part   (t3_op_r.part),
+      .i_victim_owner   (victim_owner),
+      .o_stat           (o_stat)
+  );
+
+  // Feedback events reach the unit one cycle after their T3 decision
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      occ_up_r   <= '0;
-      occ_down_r <= '0;
-      for (int part = 0; part < PARTS; part++) begin
-        occupancy_r[part] <= '0;
-      end
+      o_feedback_valid <= 1'b0;
     end else begin
-      for (int part = 0; part < PARTS; part++) begin
-        occ_up_r[part]    <= occ_inc && (occ_inc_part == part_t'(part));
-        occ_down_r[part]  <= occ_dec && (occ_dec_part == part_t'(part));
-        occupancy_r[part] <= occupancy_nxt[part];
-      end
-    end
-  end
-
-  // Limits of the next cycle, for an increment, no change and a decrement by the T3 of this one
-  always_ff @(posedge i_clk) begin
-    for (int part = 0; part < PARTS; part++) begin
-      logic [OCC_W:0] count;
-      logic [OCC_W:0] max_lines;
-      logic [OCC_W:0] min_lines;
-      count = (OCC_W + 1)'(occupancy_nxt[part]);
-      max_lines = (OCC_W + 1)'(i_config.max_lines[part]);
-      min_lines = (OCC_W + 1)'(i_config.min_lines[part]);
-      at_max_up_r[part] <= count + 1'b1 >= max_lines;
-      at_max_same_r[part] <= count >= max_lines;
-      at_max_down_r[part] <= count >= max_lines + 1'b1;
-      protected_up_r[part] <= count + 1'b1 <= min_lines;
-      protected_same_r[part] <= count <= min_lines;
-      protected_down_r[part] <= count <= min_lines + 1'b1;
-    end
-  end
-
-  assign o_occupancy = occupancy_r;
-
-  // Statistics
-  // An event carries one partition. When an allocation evicts a line of another partition
-  // than the requester, we send the eviction four cycles later, in the T3 slot that the
-  // allocation's own tag-write bubble leaves empty.
-  always_comb begin
-    t3_stat       = '0;
-    deferred_stat = '0;
-    if (count_eviction && (count_hit || count_miss) && (victim_owner != t3_op_r.part)) begin
-      t3_stat.valid           = 1'b1;
-      t3_stat.part            = t3_op_r.part;
-      t3_stat.hit             = count_hit;
-      t3_stat.miss            = count_miss;
-      deferred_stat.valid     = 1'b1;
-      deferred_stat.part      = victim_owner;
-      deferred_stat.eviction  = 1'b1;
-      deferred_stat.writeback = count_writeback;
-    end else if (count_hit || count_miss) begin
-      t3_stat.valid     = 1'b1;
-      t3_stat.part      = t3_op_r.part;
-      t3_stat.hit       = count_hit;
-      t3_stat.miss      = count_miss;
-      t3_stat.eviction  = count_eviction;
-      t3_stat.writeback = count_writeback;
-    end else if (count_eviction) begin
-      t3_stat.valid     = 1'b1;
-      t3_stat.part      = victim_owner;
-      t3_stat.eviction  = 1'b1;
-      t3_stat.writeback = count_writeback;
+      o_feedback_valid <= FEEDBACK_EN && feedback_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int stage = 0; stage < EMPTY_SLOT_DELAY; stage++) begin
-        deferred_stat_r[stage] <= '0;
-      end
-    end else begin
-      deferred_stat_r[0] <= deferred_stat;
-      for (int stage = 1; stage < EMPTY_SLOT_DELAY; stage++) begin
-        deferred_stat_r[stage] <= deferred_stat_r[stage-1];
-      end
+    if (feedback_valid) begin
+      o_feedback <= feedback;
     end
   end
-
-  assign o_stat = t3_stat.valid ? t3_stat : deferred_stat_r[EMPTY_SLOT_DELAY-1];
 
   // Assertions
   a_issue_after_grant :
@@ -687,11 +656,16 @@ module crl_tag_pipe
 
   a_victim_not_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tag_write && tag_write_valid |-> !t3_pending[tag_write_way]);
+      tag_write && tag_write_valid |-> !t3_mshr_pending_r[tag_write_way]);
 
   a_victim_is_candidate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tag_write && tag_write_valid |-> t3_candidates[tag_write_way]);
+      tag_write && tag_write_valid |-> t3_candidates_r[tag_write_way]);
+
+  a_no_join_victim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tag_write && tag_write_valid && t3_choice_r.victim_valid && JOIN_EN && i_config.join_enable
+      |-> t3_choice_r.victim_owner != i_config.join_part);
 
   a_mshr_alloc_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -702,25 +676,11 @@ module crl_tag_pipe
       o_wbb_cmd_valid && o_wbb_cmd.alloc |-> i_wbb_free_any);
 
   a_tag_write_announced :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_write |-> t3_may_write_tag);
-
-  a_deferred_slot_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      deferred_stat_r[EMPTY_SLOT_DELAY-1].valid |-> !t3_stat.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_write |-> t3_may_write_tag_r);
 
   a_internal_never_stale_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       t3_valid_r && t3_internal_r |-> !(t4_tag_we_r && t3_behind_r && (t4_way_r == t3_inval_way_r)));
-
-  for (genvar part = 0; part < PARTS; part++) begin : g_occupancy_checks
-    a_occupancy_no_underflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        occ_down_r[part] && !occ_up_r[part] |-> occupancy_r[part] != '0);
-
-    a_occupancy_no_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        occupancy_r[part] <= OCC_W'(SETS * WAYS));
-  end
 
   a_grant_returns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_done |-> ##[0:16] o_grant);

@@ -11,6 +11,7 @@ module crl_victim_select
     input  set_state_t i_state,
     output logic       o_found,
     output way_t       o_victim,
+    output way_mask_t  o_one_hot,
     output set_state_t o_aged_state
 );
 
@@ -43,6 +44,7 @@ module crl_victim_select
   assign chosen_mask = (invalid_candidates != '0) ? invalid_candidates : oldest_candidates;
   assign lowest_one_hot = chosen_mask & (~chosen_mask + WAYS'(1));
   assign o_found = (i_candidates != '0);
+  assign o_one_hot = lowest_one_hot;
 
   always_comb begin
     o_victim = '0;
