@@ -103,8 +103,7 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
      - Clearing 16K predictor counters takes 16,384 cycles.
      - minor
      - Eight counters per RAM word, cleared in 2,048 cycles.
-     - predictor unit testbench (``dv/unit/predictor``, init walk test); the predictor is not yet
-       connected to the tag pipeline
+     - predictor unit testbench (``dv/unit/predictor``, init walk test), ``test_predictor``
    * - R-1
      - A fill overwrites a clean victim's way before an older queued read hit of that way has read
        it, because only dirty victims were waited for.
@@ -151,3 +150,36 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
      - critical
      - T3 checks the fill-slot mask again against the status of its own cycle.
      - ``test_pm3_replay_when_last_fill_frees``, pipeline model
+   * - TP-1
+     - With the victim choice in T2, a write hit to way 7 of set S is in T3 while a miss to S is in T0,
+       two ops of other sets between. If only T2 took the T4 write, the miss would see way 7 clean and
+       drop it as a clean victim.
+     - critical
+     - T0, T1 and T2 all take the T4 tag and state write of their set.
+     - no top-level test yet
+   * - TP-2
+     - A partial write hit sets way 3 of S dirty in T3 while a maintenance clean of S is in T2. The
+       clean writes back its word with way 3 clean, and the write is later lost.
+     - critical
+     - The word of the op ahead replaces the word of a younger op that only writes it. An op that
+       would allocate replays instead.
+     - no top-level test yet
+   * - TP-3
+     - A read matches fill slot f in T2, f frees in that cycle and wakes its waiters before the read
+       waits, so the read and every later request to its line hang.
+     - critical
+     - A matched MSHR, fill slot or WBB entry that has freed since T2 sends the op round at once.
+     - ``test_pm3_replay_when_last_fill_frees`` (the pending-fill case); no test of the matched case
+       yet
+   * - TP-4
+     - An op in T2 picks an invalid way for partition p while an APB write lowers p's maximum to its
+       occupancy, so p exceeds its new maximum. A mask write slips through the same way.
+     - major
+     - A change of the allocation settings replays an allocation decided from the old ones.
+     - assertion ``a_allocation_below_maximum``; no top-level test yet
+   * - TP-5
+     - An invalidate of one line of q in T3 brings q to its minimum while an op of another set in T2
+       picks a line of q, so q drops below its minimum.
+     - major
+     - Every occupancy change in T3 can tighten a limit flag, which replays the allocation behind it.
+     - assertion ``a_eviction_above_minimum``; no top-level test yet

@@ -417,7 +417,8 @@ RRIP (SRRIP) as follows.
 
 * A demand read hit and every write hit set the way's RRPV to 0. A prefetch hit changes nothing.
   An MSHR merge or WBB hit is not a tag hit and changes no RRPV.
-* A new line is inserted with RRPV 2.
+* A new line is inserted with RRPV 2, or with RRPV 3 when the insertion predictor expects it not to
+  be reused (see below).
 * The candidates are the ways the requester may allocate, less the ways of that set with a fill
   still pending. With the reset values of the registers every way is a candidate.
 * The victim is the lowest-numbered invalid candidate. If every candidate is valid, it is the
@@ -433,6 +434,24 @@ misses take ways 2, 3, 4 and 6 to 15 without further ageing.
 A dirty victim is written back to memory as a full line. A clean victim is dropped without a
 memory access.
 
+Insertion predictor
+~~~~~~~~~~~~~~~~~~~
+
+The predictor has 16,384 3-bit counters, cleared by the init walk. The counter for a request is
+indexed by a partition above a 10-bit fold of its signature (signature[9:0] XOR signature[13:10]).
+The partition is the one that will own the line, which is the join partition for a join build and
+the stash partition for a stash write. An allocation inserts at RRPV 3 when that counter is zero and
+at RRPV 2 otherwise. A line keeps the signature and owner it was allocated with, and they index its
+counter from then on. The counter is incremented by the line's first demand hit and decremented when
+the line is evicted by an allocation with its reuse bit clear. The build without the predictor always
+inserts at RRPV 2.
+
+Counters saturate at 0 and 7, and updates are applied in T3 order, so none is lost when ops train one
+counter in consecutive cycles. An op's counter is read when the op is at T0. It reflects every update
+made at T3 at least three cycles earlier and none made later. For example, an op at T0 in cycle 100
+sees the updates from T3 up to cycle 97 but not those of the up to five older ops at T3 in cycles 98
+to 102.
+
 Line state and counters
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -440,7 +459,8 @@ Every valid line has an owner partition, which is the partition of the request t
 the stash or join partition, see below). A write hit sets the line dirty, and a stash write hit on a
 line of another partition leaves its owner unchanged. Each line also has a reuse bit that is cleared
 on allocation and set by its first demand hit, and a prefetched bit that is set by a prefetch
-allocation and cleared by the first demand hit. Neither is visible yet.
+allocation and cleared by the first demand hit. Neither is visible at the ports, but the reuse bit
+trains the insertion predictor and the prefetched bit marks a line for the prefetch feedback.
 
 Each partition has four event counters and an occupancy count, read through the partition counter
 registers.
@@ -620,58 +640,27 @@ A stash write that misses allocates in the partition named by STASH_PART, and th
 the line. A full-line stash write reads nothing from memory. A stash write that hits updates the
 line in place and leaves its owner unchanged.
 
-The join partition adds its own rules to these, given below with the features not yet implemented.
-
-
-Registers
----------
-
-.. include:: registers.rst
-
-Features not yet implemented
-----------------------------
-
-The rules below are part of the specification, but this release does not implement them. The
-reference model follows them already, except for the insertion predictor.
-
 Join partition
 ~~~~~~~~~~~~~~
 
-Not yet implemented in this release. When JOIN_CTRL.ENABLE is set, the partition it names is the join
-partition and its WAY_MASK names the join ways. Only requests with join_build set allocate in join
-ways, and their lines are owned by the join partition whatever their AxUSER partition. No other
-allocation uses a join way, and no allocation of any kind evicts a join line, so a join build that
-finds the join ways of its set full does not allocate. Software releases join lines with an
-invalidate or flush of the join partition. In a build without the join partition, join_build is
+When JOIN_CTRL.ENABLE is set, the partition it names is the join partition and its WAY_MASK names the
+join ways. Only requests with join_build set allocate in join ways, and their lines are owned by the
+join partition whatever their AxUSER partition. No other allocation uses a join way, and no allocation
+of any kind evicts a join line, so a join build that finds the join ways of its set full does not
+allocate. The other partition rules apply to a join build as to a request of the join partition, and
+its hits and misses are still counted against its AxUSER partition. Software releases join lines with
+an invalidate or flush of the join partition. In a build without the join partition, join_build is
 ignored.
 
-Insertion predictor
-~~~~~~~~~~~~~~~~~~~
-
-Not yet implemented in this release, so all lines are inserted at RRPV 2 in all builds, and the
-reference model does the same. The predictor has 16,384 3-bit counters, cleared by the init walk.
-The counter for a request is indexed by its partition above a 10-bit fold of its signature
-(signature[9:0] XOR signature[13:10]). An allocation inserts at RRPV 3 when that counter is zero and
-at RRPV 2 otherwise. A line keeps the signature and partition it was allocated with. Its counter is
-incremented by the line's first demand hit and decremented when the line is evicted by an
-allocation with its reuse bit clear. The build without the predictor always inserts at RRPV 2.
-
-Counters saturate at 0 and 7, and updates are applied in T3 order, so none is lost when ops train one
-counter in consecutive cycles. An op's counter is read when the op is at T0. It reflects every update
-made at T3 at least three cycles earlier and none made later. For example, an op at T0 in cycle 100
-sees the updates from T3 up to cycle 97 but not those of the up to five older ops at T3 in cycles 98
-to 102.
+For example, with partition 9 as the join partition and its WAY_MASK at 0xF000, a join build from
+partition 2 that misses in an empty set allocates way 12, owned by partition 9. An ordinary miss of
+partition 2 in the same set takes way 0 even if partition 2's WAY_MASK includes ways 12 to 15.
 
 Prefetch feedback
-~~~~~~~~~~~~~~~~~
+-----------------
 
-Partly implemented in this release. The feedback unit, its registers and the throttle sideband
-are in place, but the tag pipeline does not send it events yet, so every count stays zero and every
-level stays 7. When FB_INTERVAL is programmed, the strobe still fires after each interval with
-the unchanged levels. A build without feedback never fires the strobe and its levels read 7. The
-slice measures, per core and per
-interval, how useful that core's prefetches are, and at the end of every interval sets the core's
-3-bit prefetch level on the throttle sideband. The cores decide what a level means. Seven is the
+The slice measures, per core and per interval, how useful that core's prefetches are, and at the
+end of every interval sets the core's 3-bit prefetch level on the throttle sideband. The cores decide what a level means. Seven is the
 most aggressive level, and every level is 7 after reset.
 
 Four kinds of event are counted, each decided when its request reaches T3 of the tag pipeline.
@@ -759,6 +748,17 @@ The following special cases apply:
 * FB_MIN_LEVEL may lie above a core's level. A low accuracy then raises the core to it, while a
   pollution step leaves the level alone.
 * In a build without feedback nothing is counted, the strobe never fires and every level stays 7.
+
+Registers
+---------
+
+.. include:: registers.rst
+
+Features not yet implemented
+----------------------------
+
+The rules below are part of the specification, but this release does not implement them. The
+reference model follows them already.
 
 Maintenance operations
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -39,18 +39,6 @@ Features not complete
 
    * - feature
      - state
-   * - Join partition
-     - Not built. ``JOIN_EN`` has no effect and ``join_build`` is ignored, so the four
-       ``test_join`` tests of the default build fail.
-   * - Insertion predictor
-     - ``crl_predictor`` is built and passes its own testbench (``dv/unit/predictor``), but the tag
-       pipeline does not use it, so every build inserts at RRPV 2 and the four ``test_predictor``
-       tests of the default build fail.
-   * - Prefetch feedback
-     - ``crl_feedback``, its registers and the throttle sideband are in the slice and the unit
-       meets the two-interval target in its own testbench (``dv/unit/feedback``), but the tag
-       pipeline sends it no events, so counts stay zero and the two ``test_feedback`` tests of the
-       default build fail.
    * - Maintenance operations
      - Not built: clean, invalidate and flush, their registers, and the review cases that depend on
        them (DR-5, DR-11, DR-13, R-2, R-4).
@@ -76,6 +64,14 @@ Verification gaps
 - The isolation target is measured on the 256-set build (``make isolation``), because four slice
   capacities at full size take over half an hour in the simulator. Its MSHR wait is taken from the
   upstream AR to the downstream AR, an upper bound on the specified wait.
+- The testbench still builds its reference model with the predictor inactive
+  (``PREDICTOR_IN_SLICE`` in ``dv/tests/crl_env.py``), so on the default build the exact serialized
+  checks, ``test_serial`` among them, differ from the slice as soon as a line goes in at RRPV 3. With
+  the model's predictor active, ``test_dr1_evicted_line_read``, ``test_pm1_read_after_sent_overtake``,
+  ``test_stash_hit_keeps_owner`` and ``test_random_partition_invariants`` still fail on the default
+  build, because their expected victims assume insertion at RRPV 2, and all four pass on the lean
+  build. ``test_random_join_invariant`` fails because partition 1's request pool uses the same lines
+  as the join builds' pool.
 - The protocol models leave out error fills, maintenance, partitions beyond a requester with no
   allocatable way, replacement, and more than one set or bank.
 
@@ -85,7 +81,10 @@ Design weaknesses
 - ARREADY and AWREADY depend combinationally on the partition field of the request on offer,
   because both channels share one acceptance slot and the table share rule depends on the
   partition.
-- ``crl_tag_pipe.sv`` is past the 600 lines of logic at which a module should be split.
+- At fewer than 2,048 sets (the 256-set layout build) the tag walk ends before the predictor's own
+  2,048-cycle walk. Until that walk ends every insertion is at RRPV 3 and predictor training is
+  dropped, so counters can differ from the reference model for requests in the first 1,792 cycles
+  after the tag walk.
 - At the 256-set size, Verilator ``-Wall`` warns of unused upper bits of the bank RAM address in
   ``crl_bank``. ``make lint`` covers the two shipped builds, which are clean.
 - The synthesis lint warns of reads past the end of arrays whose size is not a power of two (48

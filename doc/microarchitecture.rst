@@ -43,7 +43,8 @@ Units
        same-line dependencies, weighted round-robin issue, replay waits
    * - tag pipeline
      - ``crl_tag_pipe``
-     - init walk, tag and state RAMs, lookups, outcome, victim choice, occupancy and statistics
+     - init walk, tag and state RAMs, lookups, victim choice, outcome, occupancy and statistics,
+       insertion predictor and join rules, feedback events
    * - MSHR file
      - ``crl_mshr_file``
      - misses with up to four targets, line buffer, memory reads, fill slots, error fills
@@ -82,15 +83,22 @@ combinational path from T3.
    * - stage
      - work
    * - T0
-     - choose the op (internal invalidate first, then ingress), drive the tag and state RAM addresses
+     - choose the op (internal invalidate first, then ingress), drive the tag, state and predictor read
+       addresses
    * - T1
-     - RAM outputs arrive and are registered
+     - register the RAM outputs, start the MSHR compares
    * - T2
-     - 16-way tag compare, MSHR, fill-slot and WBB compares, pending-fill ways of the set
+     - 16-way tag compare, MSHR, fill-slot and WBB matches, candidate way mask, SRRIP victim and aged
+       state word, insertion RRPV
    * - T3
-     - outcome, victim choice, every command to the other units
+     - check the T2 choice, outcome, MSHR and WBB requests, bank request, tag and state writes, counters
    * - T4
      - tag and state RAM writes from a registered write request
+
+At 425 MHz T3 has room only for the outcome precedence, the resource checks and the command muxes.
+Everything that can be worked out from the set's tag and state words is therefore done in T2 and
+registered: the candidate mask, the victim way with its dirty, valid and reuse bits and owner, the aged
+state word, the join-way mask and the insertion RRPV.
 
 Every command from T3 is valid for that cycle only and is applied by its unit at the end of the cycle.
 A unit never refuses a T3 command that its exported status allowed, and the status it exports is built
@@ -106,13 +114,25 @@ one set can overlap, though, and every change made at T3 must reach the younger 
 
 The state RAM word of a set (RRPV, dirty and reuse bits of 16 ways) is forwarded. Every op carries its
 set's word, and in every cycle the ops in T0, T1 and T2 of the set being written from the T4 register
-take that word. The op in T3 uses the T4 word instead of its own when the sets match. We never use a
-state RAM read made in the cycle of a write to the same word.
+take that word, so the word that T2 chooses from holds the changes of every op two or more ahead. We
+never use a state RAM read made in the cycle of a write to the same word.
 
 Tag writes are not forwarded. They happen only on allocation and invalidation, and an op of the same set
 that is in the pipeline while one is pending is marked stale and replays. Because the tag RAM has one
 port, a tag write takes the next T0 slot, so the grant is dropped in the T3 cycle of any op that may
 write a tag.
+
+Only the op directly ahead, which is in T3 while the younger op is in T2, is checked in T3, from
+registered flags of that op. A tag write of the set makes the younger op stale. A state change of the
+set is taken by every younger op that only writes the word, because the word of the op ahead holds
+every change of the younger op's word, but an op that would allocate replays, because its victim and
+ageing came from the older word. An occupancy change that moves a partition onto its maximum or
+minimum, and a partition register write, replay an allocation whose T2 choice depended on them. A
+matched MSHR, fill slot or WBB entry that has freed since T2, and a fill slot pending in T2 that has
+freed when no victim was found, send the op round again at once, because their wake has already been
+given. These replays are counted in PIPE_REPLAYS. They happen only for back-to-back ops of one set, a
+partition at a limit or a register write, so the all-hit rate is unaffected and serialized traffic
+sees plain SRRIP victims. The pipeline never stalls at T3.
 
 Outcomes and replay
 -------------------
@@ -130,7 +150,8 @@ An op that cannot finish keeps its request table entry and waits there for the e
      - cause
      - woken by
    * - none
-     - stale, or its matched entry was freed between T2 and T3
+     - stale, a change by the op ahead that the T2 choice could not take, or its matched entry was
+       freed between T2 and T3
      - at once
    * - MSHR, any
      - no MSHR it may allocate

@@ -1,12 +1,37 @@
 Tag pipeline
 ------------
 
-The tag pipeline decides every request of the slice. It takes one op per cycle, looks its line up in the tag array and in the status of the MSHRs, fill slots and WBB, and in T3 either finishes the op, with commands to those units and the banks, or sends it back to its request table entry to wait. T3 is the only stage that changes anything, and it never stalls. The pipeline is built from ``crl_tag_pipe`` (stages, forwarding, occupancy), ``crl_tag_array`` (RAMs and init walk), ``crl_tag_match`` (MSHR, fill slot and WBB compares), ``crl_victim_select`` (SRRIP) and ``crl_tag_outcome`` (the T3 decision).
+The tag pipeline decides every request of the slice. It takes one op per cycle, looks its line up in the tag array and in the status of the MSHRs, fill slots and WBB, chooses a victim for it in T2, and in T3 either finishes the op, with commands to those units and the banks, or sends it back to its request table entry to wait. T3 is the only stage that changes anything, and it never stalls.
+
+The pipeline is built from these modules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Work
+   * - ``crl_tag_pipe``
+     - stage registers, forwarding, T3 checks of the op ahead, T4 write register, predictor and feedback hook-up
+   * - ``crl_tag_array``
+     - tag and state RAMs, init walk
+   * - ``crl_tag_match``
+     - MSHR compares in T1, fill slot and WBB compares in T2
+   * - ``crl_tag_choice``
+     - T2 candidate mask, join rules, victim, aged state word, insertion RRPV
+   * - ``crl_tag_ways``
+     - T2 way compare and the fields of the hit and victim ways
+   * - ``crl_victim_select``
+     - SRRIP victim and ageing
+   * - ``crl_tag_outcome``
+     - the T3 decision, commands, predictor training and feedback event
+   * - ``crl_tag_occupancy``
+     - occupancy counts, partition limit flags, register-write detection, statistics events
 
 Arrays
 ~~~~~~
 
-Each way has its own one-port tag RAM, SETS words deep. The word holds the fields below, low bits first, so it is 55 bits wide at 2,048 sets.
+Each way has its own one-port tag RAM, SETS words deep. The word holds the fields below, low bits first, so it is 55 bits wide at 2,048 sets with the predictor and 41 bits without it.
 
 .. list-table::
    :header-rows: 1
@@ -23,20 +48,18 @@ Each way has its own one-port tag RAM, SETS words deep. The word holds the field
      - line present
    * - owner
      - 4
-     - partition that owns the line (the stash partition for a stash write)
-   * - signature
-     - 14
-     - PC signature of the allocating request, kept for the predictor
+     - partition that owns the line (the stash or join partition where they allocated it)
    * - core
      - 4
      - core of the allocating request
    * - prefetched
      - 1
      - set when a prefetch allocated the line
+   * - signature
+     - 14
+     - PC signature of the allocating request, only when PREDICTOR_EN is set
 
 The state RAM is a 1R1W RAM with one 64-bit word per set, holding the RRPV, dirty and reuse bits of every way. After reset we walk the sets one per cycle, writing invalid tag words and zero state words, and raise ``o_init_done`` from a register after the last set. The walk takes SETS cycles, and no op enters T0 before it ends.
-
-The predictor is not built in this release. PREDICTOR_EN and JOIN_EN are kept as parameters but have no effect, every insertion is at RRPV 2, and the join-build flag is ignored.
 
 Stages
 ~~~~~~
@@ -48,42 +71,104 @@ Stages
    * - Stage
      - Work
    * - T0
-     - Pick the op (internal invalidate first, then ingress) and drive the tag and state read addresses.
+     - Pick the op (internal invalidate first, then ingress) and drive the tag, state and predictor read addresses.
    * - T1
-     - RAM outputs arrive and are registered.
+     - Register the RAM outputs. Compare the line and set against every MSHR.
    * - T2
-     - 16-way tag compare, line compare against every MSHR, fill slot and WBB entry, pending-fill ways of the set. Write ops drive the request table read port (``o_wdata_rd_en``), so the write data arrives in T3.
+     - 16-way tag compare, fill slot and WBB compares, pending-fill ways, candidate mask, SRRIP victim with its valid, dirty, reuse and owner bits, aged state word, join-way mask, insertion RRPV. Write ops drive the request table read port (``o_wdata_rd_en``), so the write data arrives in T3.
    * - T3
-     - Outcome, victim choice, and every command out: result to ingress, MSHR command, WBB command, bank request, prefetch acknowledge, statistics. These outputs are valid in that cycle only.
+     - Check the T2 choice against the op ahead, outcome, resource checks and every command out: result to ingress, MSHR command, WBB command, bank request, prefetch acknowledge, tag and state writes, counters, predictor training, feedback event. These outputs are valid in that cycle only.
    * - T4
      - Tag and state RAM writes from the register loaded by T3.
 
-Ingress issues in the cycle where ``o_grant`` is high, and the op is in T0 one cycle later. Grant is computed from registers only. It is low before init done, while an internal invalidate waits, and in the T3 cycle of an op that may write a tag, which is an internal op or a lookup that missed in T2 (no way, MSHR or fill slot match). That op writes its tag from T4 in the next cycle, and the one-port tag RAMs cannot be read then, so the T0 slot of that cycle is left empty. An all-hit stream therefore keeps every slot.
+T3 has room at 425 MHz for the outcome precedence, the resource checks and the command muxes only, so everything that can be worked out from the set's tag and state words is done in T2 and registered. T3 reads registered status of the other units and the registered T2 results.
+
+Ingress issues in the cycle where ``o_grant`` is high, and the op is in T0 one cycle later. Grant is computed from registers only. It is low before init done, while an internal invalidate waits, and in the T3 cycle of an op that may write a tag, which is an internal op or a lookup that T2 found in no way, MSHR or fill slot. That op writes its tag from T4 in the next cycle, and the one-port tag RAMs cannot be read then, so the T0 slot of that cycle is left empty. An all-hit stream therefore keeps every slot, and an unloaded read hit takes 9 cycles from AR to RVALID.
 
 An internal invalidate takes any T0 slot that ingress left empty and no tag write holds. ``o_inval_ready`` is asserted in the cycle it enters T0 and ``o_inval_done_valid`` in the cycle it leaves T3.
 
-Forwarding and stale replay
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Forwarding
+~~~~~~~~~~
 
-Every op carries the state word of its set down the pipe. At the end of each cycle the ops in T0, T1 and T2 whose set matches the set of the T4 register take the T4 state word. For T0 the word is held and replaces the RAM output in T1, because a state RAM read in the cycle of a write to the same word returns unknown data. In T3 the op uses the T4 word if the op directly ahead of it wrote its set, which T2 notes in a register, so T3 needs no set compare. This covers every older write, so the victim is chosen in T3 from a fully forwarded word and no op is replayed for a state write.
+Every op carries the state word of its set down the pipe. The ops in T0, T1 and T2 whose set matches the set of the T4 register take the T4 state word, and a T4 tag write of their set marks them stale. For T0 the word is held and replaces the RAM output in T1, because a state RAM read in the cycle of a write to the same word returns unknown data. For T2 the set compare is made in T1 against the op then in T3, so T2 only needs a 2-to-1 mux in front of the victim choice. The word that T2 works from therefore holds the changes of every op two or more ahead.
 
-Tag writes are not forwarded. An op in T1, T2 or T3 whose set matches a tag write in T4 is marked stale and is replayed from T3 with wait kind NONE. For example, a miss to set 5 allocating way 3 in cycle 10 writes the tag in cycle 11. A second miss to set 5 that was in T2 in cycle 10 compared against the MSHRs before the new MSHR existed, so it is stale in cycle 11 and goes round again.
+For example, a write hit to way 7 of set S in T3 in cycle 10 writes its state word in cycle 11. A miss to S that was in T0 in cycle 10, with two ops of other sets between them, is in T1 in cycle 11 and takes the word, so its victim choice in cycle 12 sees way 7 dirty.
 
-An internal op ignores the stale mark. The way it invalidates belongs to a fill slot that stays valid until the op has left T3, so no other op can allocate that way in the meantime, and the tag read in T0 is always current for it.
+The op directly ahead is in T3 while the younger op is in T2, so its changes are checked in T3 instead, from flags registered in T2.
+
+T3 checks
+~~~~~~~~~
+
+Each check sends the op round again with wait kind NONE, and each such replay raises ``o_replay_event`` for the PIPE_REPLAYS counter. Replays that wait for a busy resource are not counted. These replays only happen for back-to-back ops of one set, a partition at a limit or a register write, so the all-hit rate is unaffected and, under serialized traffic, victims are exactly those of plain SRRIP.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Change since T2
+     - Action in T3
+   * - tag write of the op's set from T4
+     - The op is stale and replays. An internal op ignores this, because it touches only its own way, which a fill slot holds and no other op can allocate.
+   * - state write of the op's set from T4
+     - The T4 word replaces the op's word, because it holds every change the op's word holds and the one change of the op ahead. An op that would allocate replays instead, because its victim and ageing were chosen from the older word.
+   * - a partition moved onto its maximum or minimum by the op ahead
+     - An allocation replays when the partition is its own (maximum) or owns a line that was a candidate in T2 (minimum). The occupancy unit reports the limit flags that tightened since the last cycle.
+   * - a partition register write
+     - An allocation replays when the way masks, limits, stash partition or join setting differ from those of the cycle before or the one before that, so every allocation is decided under one configuration. We detect the write by comparing ``i_config`` with a registered copy.
+   * - matched MSHR, fill slot or WBB entry freed
+     - The op replays at once instead of waiting for the entry, because its wake has already been given.
+   * - no victim, and a fill slot pending in T2 is free now
+     - The op replays at once instead of waiting for any fill, for the same reason.
 
 Victim choice
 ~~~~~~~~~~~~~
 
-The candidate ways of an allocation are the ways its partition may allocate, less the pending-fill ways of the set (ways of valid MSHRs that are not no-allocate, and of valid fill slots). A way is allowed if it is in the partition's way mask, does not hold a line of another partition that is at or below its minimum, and, when the partition is at its maximum, holds a line of its own. The limits are checked in T3 against the occupancy counters and hold every older allocation. The counters take a T3 change one cycle later from a register, so the limits are compared one cycle ahead for each change that the register can hold (one more line, none, one fewer) and T3 picks the matching result. A change of ``min_lines`` or ``max_lines`` therefore shows one cycle late. The MSHR part of the pending mask is taken in T2 and the fill slot part is rechecked in T3, so a fill slot freed in between no longer blocks its way. An MSHR freed in between has moved into a fill slot, so its way stays pending.
+The candidate ways of an allocation are the ways its partition may allocate, less the pending-fill ways of the set (ways of valid MSHRs that are not no-allocate, from the T1 compare, and of valid fill slots, from the T2 compare). A way is allowed if it is in the partition's way mask, does not hold a line of another partition that is at or below its minimum, and, when the partition is at its maximum, holds a line of its own. The allocating partition is the join partition for a join build, the stash partition for a stash write, and the requester's partition otherwise.
+
+The limits are checked in T2 against flags that hold every older allocation except the one in T3, which T3 checks. The counters take a T3 change one cycle later from a register, so the flags are compared one cycle ahead for each change that the register can hold (one more line, none, one fewer) and the flag of the change actually made is picked.
 
 The lowest invalid candidate wins. Otherwise every candidate ages by 3 minus the largest candidate RRPV, and the lowest candidate that then has RRPV 3 wins. Other ways keep their RRPV. For example, with candidate RRPVs 1, 2, 0 and 2 on ways 0 to 3 every candidate ages by 1, the word becomes 2, 3, 1, 3, and way 1 is the victim.
 
-The new line is inserted at RRPV 2 with its reuse bit clear, and it is dirty when a write allocated it. A demand read hit sets RRPV 0 and the reuse bit, a write hit also sets dirty, and a prefetch hit changes nothing. An internal invalidate clears the valid, dirty and reuse bits of its way and keeps its RRPV.
+The new line is inserted with its reuse bit clear, and it is dirty when a write allocated it. A demand read hit sets RRPV 0 and the reuse bit, a write hit also sets dirty, and a prefetch hit changes nothing. An internal invalidate clears the valid, dirty and reuse bits of its way and keeps its RRPV.
+
+Join partition
+~~~~~~~~~~~~~~
+
+With JOIN_EN built and JOIN_CTRL.ENABLE set, the join ways are the WAY_MASK of the join partition. A join build allocates as a request of the join partition, so its mask is the join ways, and the line is owned by the join partition. Every other allocation has the join ways taken out of its mask. No allocation may take a valid line owned by the join partition, and an assertion checks that no such line is ever a victim.
+
+Insertion predictor
+~~~~~~~~~~~~~~~~~~~
+
+With PREDICTOR_EN built, ``crl_predictor`` is looked up for every ingress op at T0 with the allocating partition and the op's signature, and the answer arrives in T1. T2 turns it into the insertion RRPV, 3 for a zero counter and 2 otherwise. T3 trains at most one counter per cycle. A demand hit on a line whose reuse bit is clear increments the counter of the line's owner and signature, and an allocation whose valid victim has a clear reuse bit decrements the victim's counter. Without the predictor every insertion is at RRPV 2 and the tag word has no signature field.
+
+The predictor's init walk takes 2,048 cycles whatever SETS is. At fewer sets the tag walk ends first, and until the predictor's walk ends every counter reads as zero and training is dropped.
+
+Prefetch feedback
+~~~~~~~~~~~~~~~~~
+
+Every op that finishes in T3 produces one ``feedback_event_t``, registered and sent to ``crl_feedback`` in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Set when
+   * - prefetch_alloc
+     - a prefetch allocates (with ``core``, the prefetch's core)
+   * - victim_valid, victim_line
+     - that allocation evicts a valid line
+   * - demand_miss
+     - a demand op allocates a new MSHR, no-allocate ones included
+   * - used, used_core
+     - a demand hit on a line whose prefetched bit is set and reuse bit clear, credited to the core stored with the line
+   * - late, late_core
+     - a demand op merges into an MSHR allocated by a prefetch, credited to that MSHR's core
 
 Outcomes
 ~~~~~~~~
 
-T3 checks the cases in this order: a write with no strobe set, stale, fill slot match, MSHR match, tag hit, WBB match, miss. An MSHR, fill slot or WBB entry that matched in T2 but is no longer valid in T3 makes the op replay with wait kind NONE.
+T3 checks the cases in this order: a write with no strobe set, stale, fill slot match, MSHR match, tag hit, WBB match, miss.
 
 .. list-table::
    :header-rows: 1
@@ -142,4 +227,4 @@ The event has a single partition field. When the victim's owner differs from the
 Assertions
 ~~~~~~~~~~
 
-The modules check that ingress issues only after a grant, that no lookup reads the tag RAMs in a tag-write cycle, that way hits and MSHR, fill slot and WBB matches are one-hot, that T3 never allocates a pending or non-candidate way and never allocates an MSHR or WBB entry when none is free, that occupancy never underflows, and that grant returns within 16 cycles of going low.
+The modules check that ingress issues only after a grant, that no lookup reads the tag RAMs in a tag-write cycle, that way hits and MSHR, fill slot and WBB matches are one-hot, that T3 never allocates a pending or non-candidate way, a join line or a join way for an ordinary request, that it never allocates after a state change, limit move or register write that it should have replayed for, and never allocates an MSHR or WBB entry when none is free. The occupancy unit checks that counts never underflow, that an allocation adding a line was decided below its partition's maximum and that a line taken from another partition left that partition above its minimum. Grant must return within 16 cycles of going low.

@@ -49,10 +49,7 @@ all on one clock at a target of 425 MHz in ASAP7.
   `JOIN_EN`, `FEEDBACK_EN`. Two builds ship: the default build and the lean build, which clears all
   three options.
 
-Not yet in this release: the join partition and maintenance operations. The insertion predictor and
-the prefetch feedback unit are built and tested on their own, and the feedback registers and throttle
-sideband are in the slice, but the tag pipeline does not feed either unit yet, so insertion is at
-RRPV 2 and the levels stay at 7. These and the other open points are listed in
+Not yet in this release: maintenance operations. The open points are listed in
 `doc/known_issues.rst`.
 
 ## Measured results
@@ -68,7 +65,8 @@ RRPV 2 and the levels stay at 7. These and the other open points are listed in
 
 The streaming and timing misses are explained in `doc/known_issues.rst`. The prefetch-feedback target
 (minimum level within two intervals) is met by the feedback unit in its own testbench
-(`make test`, `dv/unit/feedback`), but the unit is not yet fed by the tag pipeline.
+(`make test`, `dv/unit/feedback`) and by `test_feedback.test_low_accuracy_reaches_minimum` on the
+slice.
 
 ## Using the repository
 
