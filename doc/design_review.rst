@@ -106,8 +106,7 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
      - Clearing 16K predictor counters takes 16,384 cycles.
      - minor
      - Eight counters per RAM word, cleared in 2,048 cycles.
-     - predictor unit testbench (``dv/unit/predictor``, init walk test); the predictor is not yet
-       connected to the tag pipeline
+     - predictor unit testbench (``dv/unit/predictor``, init walk test), ``test_predictor``
    * - R-1
      - A fill overwrites a clean victim's way before an older queued read hit of that way has read
        it, because only dirty victims were waited for.
@@ -156,34 +155,38 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
      - T3 checks the fill-slot mask again against the status of its own cycle.
      - ``test_pm3_replay_when_last_fill_frees``, pipeline model
    * - TP-1
-     - A write hit to way 7 of a set is at T3 while a miss to the set is at T0, with two ops of
-       other sets between. If only T2 takes the T4 write, the miss sees way 7 clean and drops it.
+     - A write hit to way 7 of set S is at T3 while a miss to S is at T0, with two ops of other
+       sets between. If only T2 took the T4 write, the miss would see way 7 clean and drop it as a
+       clean victim.
      - critical
-     - T0, T1 and T2 each take the T4 tag and state write of their set.
+     - T0, T1 and T2 all take the T4 tag and state write of their set.
      - ``test_tp1_write_hit_then_same_set_miss``
    * - TP-2
-     - A partial write hit sets way 3 dirty at T3 while a maintenance clean, an error-fill
-       invalidate or a hit of the set is in T2. The younger op writes back the state word with
-       way 3 clean, and the write is lost later.
+     - A partial write hit sets way 3 of S dirty at T3 while a maintenance clean, an error-fill
+       invalidate or a hit of S is in T2. The younger op writes back its word with way 3 clean, and
+       the write is later lost.
      - critical
-     - T3 checks the op directly ahead and replays the younger op.
+     - The way changed by the op ahead is merged into the word of a younger op that only writes
+       it. An op that would allocate, and a maintenance op, replays instead.
      - ``test_tp2_write_hit_ahead_of_hit_and_error_invalidate``,
-       ``test_tp2_write_hit_ahead_of_maintenance_clean`` (fails until maintenance is built)
+       ``test_tp2_write_hit_ahead_of_maintenance_clean``
    * - TP-3
-     - A read matches fill slot f, and f frees and wakes its waiters in the same cycle, before the
-       read waits. The read and every later request to its line hang.
+     - A read matches fill slot f in T2, f frees in that cycle and wakes its waiters before the read
+       waits, so the read and every later request to its line hang.
      - critical
-     - A lookup that matched a slot freed meanwhile replays.
-     - ``test_tp3_requests_around_fill_slot_release``
+     - A matched MSHR, fill slot or WBB entry that has freed since T2 sends the op round at once.
+     - ``test_tp3_requests_around_fill_slot_release``, ``test_pm3_replay_when_last_fill_frees``
    * - TP-4
-     - An op picks an invalid way while an APB write lowers its partition's maximum to the
-       occupancy, and allocates above the new maximum. A way mask write slips through the same way.
+     - An op in T2 picks an invalid way for partition p while an APB write lowers p's maximum to its
+       occupancy, so p exceeds its new maximum. A mask write slips through the same way.
      - major
-     - A partition register write replays the op at T3.
-     - ``test_tp4_limit_and_mask_writes_around_allocation``
+     - A change of the allocation settings replays an allocation decided from the old ones.
+     - ``test_tp4_limit_and_mask_writes_around_allocation``, assertion
+       ``a_allocation_below_maximum``
    * - TP-5
-     - An invalidate brings partition q to its minimum while an op of another set picks a line of
-       q, so q drops below its minimum.
+     - An invalidate of one line of q at T3 brings q to its minimum while an op of another set in T2
+       picks a line of q, so q drops below its minimum.
      - major
-     - An occupancy change onto a minimum or maximum replays the op behind it.
-     - ``test_tp5_invalidate_ahead_of_allocation_at_minimum``
+     - Every occupancy change at T3 can tighten a limit flag, which replays the allocation behind it.
+     - ``test_tp5_invalidate_ahead_of_allocation_at_minimum``, assertion
+       ``a_eviction_above_minimum``

@@ -40,20 +40,6 @@ Features not complete
 
    * - feature
      - state
-   * - Join partition
-     - Not built. ``JOIN_EN`` has no effect and ``join_build`` is ignored, so the four
-       ``test_join`` tests and ``test_random.test_random_pipeline_hazards_with_join`` of the
-       default build fail.
-   * - Insertion predictor
-     - ``crl_predictor`` is built and passes its own testbench (``dv/unit/predictor``), but the tag
-       pipeline does not use it, so every build inserts at RRPV 2. The four ``test_predictor``
-       tests of the default build compare the slice with a model that uses the predictor, and they
-       fail on the first victim that differs.
-   * - Prefetch feedback
-     - ``crl_feedback``, its registers and the throttle sideband are in the slice and the unit
-       meets the two-interval target in its own testbench (``dv/unit/feedback``), but the tag
-       pipeline sends it no events, so counts stay zero and the two ``test_feedback`` tests of the
-       default build fail.
    * - Maintenance operations
      - Not built: clean, invalidate and flush, their registers, and the review cases that depend on
        them (DR-5, DR-11, DR-13, R-2, R-4). Every ``test_maint`` test of the default, lean and
@@ -103,7 +89,10 @@ Design weaknesses
 - ARREADY and AWREADY depend combinationally on the partition field of the request on offer,
   because both channels share one acceptance slot and the table share rule depends on the
   partition.
-- ``crl_tag_pipe.sv`` is past the 600 lines of logic at which a module should be split.
+- At fewer than 2,048 sets (the 256-set layout build) the tag walk ends before the predictor's own
+  2,048-cycle walk. Until that walk ends every insertion is at RRPV 3 and predictor training is
+  dropped, so counters can differ from the reference model for requests in the first 1,792 cycles
+  after the tag walk.
 - At the 256-set size, Verilator ``-Wall`` warns of unused upper bits of the bank RAM address in
   ``crl_bank``. ``make lint`` covers the two shipped builds, which are clean.
 - The synthesis lint warns of reads past the end of arrays whose size is not a power of two (48

@@ -213,6 +213,8 @@ module crl_llc_slice
   occupancy_t                           occupancy            [      PARTS];
 
   // Prefetch feedback
+  logic                                 feedback_valid;
+  feedback_event_t                      feedback_event;
   feedback_config_t                     feedback_config;
   feedback_status_t                     feedback_status      [      CORES];
 
@@ -292,7 +294,8 @@ module crl_llc_slice
       .SETS        (SETS),
       .MSHRS       (MSHRS),
       .PREDICTOR_EN(PREDICTOR_EN),
-      .JOIN_EN     (JOIN_EN)
+      .JOIN_EN     (JOIN_EN),
+      .FEEDBACK_EN (FEEDBACK_EN)
   ) u_tag_pipe (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
@@ -331,7 +334,10 @@ module crl_llc_slice
       .o_wbb_cmd_valid       (wbb_cmd_valid),
       .o_wbb_cmd             (wbb_cmd),
       .o_stat                (stat),
-      .o_occupancy           (occupancy)
+      .o_occupancy           (occupancy),
+      .o_replay_event        (replay_event),
+      .o_feedback_valid      (feedback_valid),
+      .o_feedback            (feedback_event)
   );
 
   crl_mshr_file #(
@@ -534,21 +540,19 @@ module crl_llc_slice
   );
 
   // Until the tag pipeline takes maintenance ops, a started command waits for a grant and
-  // stays busy. No replay is counted either.
+  // stays busy
   assign maint_grant = 1'b0;
   assign maint_done_valid = 1'b0;
   assign maint_remaining = '0;
-  assign replay_event = 1'b0;
 
-  // Feedback events are not produced by the tag pipeline yet
   crl_feedback #(
       .FEEDBACK_EN(FEEDBACK_EN)
   ) u_feedback (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_config        (feedback_config),
-      .i_event_valid   (1'b0),
-      .i_event         ('0),
+      .i_event_valid   (feedback_valid),
+      .i_event         (feedback_event),
       .o_throttle_valid(o_throttle_valid),
       .o_throttle_level(o_throttle_level),
       .o_status        (feedback_status)
