@@ -67,11 +67,11 @@ class CheckError(AssertionError):
 # The slice does not hook the insertion predictor up yet (the specification lists it with the
 # features not yet implemented), so the model of every build inserts at RRPV 2 until it does.
 # The predictor's own tests ask for the predictor in the model and fail until then.
-PREDICTOR_IN_SLICE = False
+PREDICTOR_IN_SLICE = True
 
 # Nor does it hold the maintenance engine yet, so the shared model keeps its registers unmapped.
 # The maintenance tests ask for a model with the engine and fail until the slice has it.
-MAINTENANCE_IN_SLICE = False
+MAINTENANCE_IN_SLICE = True
 
 
 # Build under test
