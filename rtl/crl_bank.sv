@@ -100,6 +100,8 @@ module crl_bank
   logic         [    FILL_W-1:0] fill_next_r;
   logic                          fill_first_r;
 
+  logic                          queue_open;
+
   assign o_space = (count_r < COUNT_W'(DEPTH));
   assign o_freed = access_valid_r;
 
@@ -271,8 +273,13 @@ module crl_bank
     end
   end
 
+  // The slot at the push pointer is free unless the queue is full, so it is written in every
+  // such cycle and the late request valid never reaches the enables of the queue entries. The
+  // oldest entry leaves in a cycle with access_valid_r, after its last read.
+  assign queue_open = o_space || access_valid_r;
+
   always_ff @(posedge i_clk) begin
-    if (i_req_valid) queue_r[push_ptr_r] <= i_req;
+    if (queue_open) queue_r[push_ptr_r] <= i_req;
     if (head_go) begin
       access_addr_r <= word_of(head.set, head.way);
       access_out_r.victim <= head.victim_read;
@@ -294,8 +301,12 @@ module crl_bank
   end
 
   // Result hand-off
+  // The line mux takes its select from a register of its own, so the wide fan-out of that
+  // select stays off the path from the queue count to the valid and tracker outputs.
   bank_result_t fresh;
   bank_result_t front;
+  bank_result_t hold_front;
+  logic         hold_line_r;
   logic         front_valid;
   logic         front_victim_sent;
   logic         front_read_sent;
@@ -310,11 +321,25 @@ module crl_bank
     fresh             = result_out_r;
     fresh.data        = ram_rdata;
 
+    hold_front        = hold_r[0];
+    front_victim_sent = 1'b0;
+    front_read_sent   = 1'b0;
+    for (int k = 1; k < HOLD_DEPTH; k++) begin
+      if (hold_read_r == HOLD_PTR_W'(k)) hold_front = hold_r[k];
+    end
+    for (int k = 0; k < HOLD_DEPTH; k++) begin
+      if (hold_read_r == HOLD_PTR_W'(k)) begin
+        front_victim_sent = hold_victim_sent_r[k];
+        front_read_sent   = hold_read_sent_r[k];
+      end
+    end
+
     hold_any          = (hold_count_r != '0);
     front_valid       = hold_any || result_valid_r;
-    front             = hold_any ? hold_r[hold_read_r] : fresh;
-    front_victim_sent = hold_any && hold_victim_sent_r[hold_read_r];
-    front_read_sent   = hold_any && hold_read_sent_r[hold_read_r];
+    front             = hold_any ? hold_front : fresh;
+    front.data        = hold_line_r ? hold_front.data : fresh.data;
+    front_victim_sent = hold_any && front_victim_sent;
+    front_read_sent   = hold_any && front_read_sent;
 
     o_victim_valid    = front_valid && front.victim && !front_victim_sent;
     o_victim.entry    = front.victim_entry;
@@ -343,9 +368,11 @@ module crl_bank
       hold_write_r       <= '0;
       hold_victim_sent_r <= '0;
       hold_read_sent_r   <= '0;
+      hold_line_r        <= 1'b0;
       o_marker_valid     <= 1'b0;
     end else begin
       hold_count_r <= hold_count_r + HOLD_W'(hold_push) - HOLD_W'(hold_pop);
+      hold_line_r  <= (hold_count_r + HOLD_W'(hold_push) - HOLD_W'(hold_pop)) != '0;
       if (hold_pop) hold_read_r <= hold_next(hold_read_r);
       if (hold_push) hold_write_r <= hold_next(hold_write_r);
       if (hold_any && !complete) begin
@@ -386,6 +413,11 @@ module crl_bank
   a_hold_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(hold_push && !hold_pop && hold_count_r == HOLD_W'(HOLD_DEPTH)));
+  a_hold_line_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_line_r == hold_any);
+  a_hold_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold_read_r < HOLD_PTR_W'(HOLD_DEPTH) && hold_write_r < HOLD_PTR_W'(HOLD_DEPTH));
   a_read_data_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       result_valid_r && (result_out_r.victim || result_out_r.read) |-> result_read_r);
