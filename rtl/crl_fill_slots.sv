@@ -179,7 +179,9 @@ module crl_fill_slots
       end
     end else begin
       for (int f = 0; f < FILL_SLOTS; f++) begin
-        if (i_reserve_valid && i_reserve_slot == fill_idx_t'(f)) begin
+        // The owner follows the beat at the queue head while the slot is free, which keeps
+        // the late reservation off its enable
+        if (o_free[f] && i_reserve_slot == fill_idx_t'(f)) begin
           owner_r[f] <= i_reserve_mshr;
         end
         if (i_load_valid && i_load_slot == fill_idx_t'(f)) begin

@@ -37,6 +37,8 @@ module crl_mshr_ar_queue
   logic                     pop;
   logic                     push;
   logic                     load_direct;
+  logic       [INDEX_W-1:0] head_index;
+  line_addr_t               head_line;
 
   function automatic logic [PTR_W-1:0] ptr_next(input logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(MSHRS - 1)) ? '0 : ptr + PTR_W'(1);
@@ -76,6 +78,18 @@ module crl_mshr_ar_queue
     end
   end
 
+  // Queue head and its line, read by compare so that no index passes the last entry
+  always_comb begin
+    head_index = queue_r[0];
+    for (int k = 1; k < MSHRS; k++) begin
+      if (head_r == PTR_W'(k)) head_index = queue_r[k];
+    end
+    head_line = i_line[0];
+    for (int m = 1; m < MSHRS; m++) begin
+      if (head_index == INDEX_W'(m)) head_line = i_line[m];
+    end
+  end
+
   // Port register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -90,8 +104,8 @@ module crl_mshr_ar_queue
       port_index_r <= '0;
       port_line_r  <= '0;
     end else if (pop) begin
-      port_index_r <= queue_r[head_r];
-      port_line_r  <= i_line[queue_r[head_r]];
+      port_index_r <= head_index;
+      port_line_r  <= head_line;
     end else if (load_direct) begin
       port_index_r <= i_push_index;
       port_line_r  <= i_push_line;

@@ -99,6 +99,8 @@ module crl_mshr_file
   logic         [       MSHRS-1:0] alloc_hit;
   logic         [       MSHRS-1:0] merge_hit;
   logic         [       MSHRS-1:0] merge_read;
+  logic         [       MSHRS-1:0] cmd_select;
+  logic                            cmd_prefetch;
   logic                            merge_prev_r;
 
   // Command applied to the entries one cycle late, of which the entries read most fields
@@ -119,6 +121,10 @@ module crl_mshr_file
   logic         [     INDEX_W-1:0] handover_mshr;
   logic         [       MSHRS-1:0] marker_seen;
   logic         [  FILL_SLOTS-1:0] slot_ready;
+  logic         [       MSHRS-1:0] head_select;
+  logic                            head_marked;
+  logic                            head_prefetch;
+  part_t                           head_part;
   logic         [  FILL_SLOTS-1:0] slot_marked_r;
   logic         [  FILL_SLOTS-1:0] slot_prefetch_r;
   part_t                           slot_part_r        [FILL_SLOTS];
@@ -153,7 +159,14 @@ module crl_mshr_file
   mshr_idx_t                       slot_owner         [FILL_SLOTS];
   logic                            load_valid_r;
   fill_idx_t                       load_slot_r;
-  logic         [     INDEX_W-1:0] load_mshr_r;
+  logic         [       MSHRS-1:0] load_select_r;
+  line_addr_t                      load_line;
+  way_t                            load_way;
+  logic                            load_no_allocate;
+  part_t                           load_part;
+  line_strb_t                      load_strb;
+  tracker_idx_t [MSHR_TARGETS-1:0] load_reads;
+  logic         [TARGET_CNT_W-1:0] load_read_count;
   logic                            load_error_r;
   line_data_t                      load_beat_r;
   line_data_t                      load_mask;
@@ -174,7 +187,16 @@ module crl_mshr_file
   assign merge = i_cmd_valid && (i_cmd.cmd == MSHR_MERGE);
   assign cmd_write = i_cmd_valid && i_cmd.write_target;
   assign cmd_index = INDEX_W'(i_cmd.index);
-  assign promote = merge && i_cmd.promote && o_status[cmd_index].prefetch;
+  assign promote = merge && i_cmd.promote && cmd_prefetch;
+
+  // Entry reads by one-hot select, so that no index reaches past the last entry
+  always_comb begin
+    cmd_prefetch = 1'b0;
+    for (int m = 0; m < MSHRS; m++) begin
+      cmd_select[m] = cmd_index == INDEX_W'(m);
+      cmd_prefetch |= cmd_select[m] && o_status[m].prefetch;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -407,16 +429,37 @@ module crl_mshr_file
     end
   end
 
+  // The head beat is copied whether or not it is taken, because the load stage only looks at
+  // these registers after a taken beat, and the late T3 merge must not steer 512 enables.
   always_ff @(posedge i_clk) begin
-    if (beat_take) begin
-      load_slot_r  <= beat_slot;
-      load_mshr_r  <= beat_mshr;
-      load_error_r <= input_error_r[input_head_r];
-      load_beat_r  <= input_data_r[input_head_r];
+    if (head_valid) begin
+      load_slot_r   <= beat_slot;
+      load_select_r <= head_select;
+      load_error_r  <= input_error_r[input_head_r];
+      load_beat_r   <= input_data_r[input_head_r];
     end
   end
 
-  assign load_mask = bytes_to_bits(strb_r[load_mshr_r]);
+  always_comb begin
+    load_line        = '0;
+    load_way         = '0;
+    load_no_allocate = 1'b0;
+    load_part        = '0;
+    load_strb        = '0;
+    load_reads       = '0;
+    load_read_count  = '0;
+    for (int m = 0; m < MSHRS; m++) begin
+      load_line |= line_r[m] & {$bits(line_addr_t) {load_select_r[m]}};
+      load_way |= way_r[m] & {$bits(way_t) {load_select_r[m]}};
+      load_no_allocate |= no_allocate_r[m] && load_select_r[m];
+      load_part |= part_r[m] & {$bits(part_t) {load_select_r[m]}};
+      load_strb |= strb_r[m] & {STRB_W{load_select_r[m]}};
+      load_reads |= trackers_r[m] & {($bits(tracker_idx_t) * MSHR_TARGETS) {load_select_r[m]}};
+      load_read_count |= reads_r[m] & {TARGET_CNT_W{load_select_r[m]}};
+    end
+  end
+
+  assign load_mask = bytes_to_bits(load_strb);
   assign load_data = (load_beat_r & ~load_mask) | (buffer_rd_data & load_mask);
 
   // Hand-over
@@ -434,10 +477,10 @@ module crl_mshr_file
       end
     end else begin
       for (int f = 0; f < FILL_SLOTS; f++) begin
-        if (beat_take && beat_slot == fill_idx_t'(f)) begin
-          slot_marked_r[f]   <= marked_r[head_mshr] || marker_seen[head_mshr];
-          slot_prefetch_r[f] <= prefetch_r[head_mshr];
-          slot_part_r[f]     <= part_r[head_mshr];
+        if (slot_free[f] && beat_slot == fill_idx_t'(f)) begin
+          slot_marked_r[f]   <= head_marked;
+          slot_prefetch_r[f] <= head_prefetch;
+          slot_part_r[f]     <= head_part;
         end else begin
           for (int b = 0; b < BANKS; b++) begin
             if (i_marker_valid[b] && i_marker_mshr[b] == slot_owner[f]) begin
@@ -446,6 +489,19 @@ module crl_mshr_file
           end
         end
       end
+    end
+  end
+
+  // Head entry fields, copied into the free slot that the next beat would reserve
+  always_comb begin
+    head_marked   = 1'b0;
+    head_prefetch = 1'b0;
+    head_part     = '0;
+    for (int m = 0; m < MSHRS; m++) begin
+      head_select[m] = head_mshr == INDEX_W'(m);
+      head_marked |= head_select[m] && (marked_r[m] || marker_seen[m]);
+      head_prefetch |= head_select[m] && prefetch_r[m];
+      head_part |= part_r[m] & {$bits(part_t) {head_select[m]}};
     end
   end
 
@@ -568,15 +624,15 @@ module crl_mshr_file
       .o_owner           (slot_owner),
       .i_load_valid      (load_valid_r),
       .i_load_slot       (load_slot_r),
-      .i_load_line       (line_r[load_mshr_r]),
-      .i_load_way        (way_r[load_mshr_r]),
-      .i_load_no_allocate(no_allocate_r[load_mshr_r]),
-      .i_load_part       (part_r[load_mshr_r]),
+      .i_load_line       (load_line),
+      .i_load_way        (load_way),
+      .i_load_no_allocate(load_no_allocate),
+      .i_load_part       (load_part),
       .i_load_error      (load_error_r),
-      .i_load_strb       (strb_r[load_mshr_r]),
+      .i_load_strb       (load_strb),
       .i_load_data       (load_data),
-      .i_load_reads      (trackers_r[load_mshr_r]),
-      .i_load_read_count (reads_r[load_mshr_r]),
+      .i_load_reads      (load_reads),
+      .i_load_read_count (load_read_count),
       .i_handover_valid  (handover),
       .i_handover_slot   (handover_slot),
       .o_fill_status     (o_fill_status),

@@ -42,11 +42,20 @@ module crl_ram_1r1w #(
   if (!USE_MACROS) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rd_data_r;
+    logic [WIDTH-1:0] rd_word;
+
+    // Word select by compare, so that an address past the last word reads nothing
+    always_comb begin
+      rd_word = '0;
+      for (int k = 0; k < DEPTH; k++) begin
+        if (i_rd_addr == AW'(k)) rd_word = mem_r[k];
+      end
+    end
 
     // A read of the word written in the same cycle returns unknown data
     always_ff @(posedge i_clk) begin
       if (i_rd_en && !(i_wr_en && i_wr_addr == i_rd_addr)) begin
-        rd_data_r <= mem_r[i_rd_addr];
+        rd_data_r <= rd_word;
       end else begin
         rd_data_r <= 'x;
       end
