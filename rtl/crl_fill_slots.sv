@@ -1,9 +1,11 @@
 // Fill slots: finish a fill after its MSHR has been released.
-// A slot is reserved by the fill beat, loaded with the merged line one cycle
-// later and becomes visible to the tag pipeline at hand-over. It then writes
-// its way, returns the line to each read target in order and frees once every
-// job is done. An error fill skips the bank write and instead pushes the
-// merged write bytes to the WBB and asks the tag pipeline to invalidate the way.
+// The fill beat takes a slot with the fields of its MSHR, which is released in
+// the same cycle, so the slot is visible to the tag pipeline from the next
+// cycle. The merged line follows one cycle after the beat, and the slot then
+// writes its way, returns the line to each read target in order and frees
+// once every job is done. An error fill skips the bank write and instead
+// pushes the merged write bytes to the WBB and asks the tag pipeline to
+// invalidate the way.
 module crl_fill_slots
   import crl_pkg::*;
 #(
@@ -12,30 +14,23 @@ module crl_fill_slots
     input logic i_clk,
     input logic i_rst_n,
 
-    // Reservation at the fill beat
-    input  logic                       i_reserve_valid,
-    input  fill_idx_t                  i_reserve_slot,
-    input  mshr_idx_t                  i_reserve_mshr,
-    output logic      [FILL_SLOTS-1:0] o_free,
-    output logic      [FILL_SLOTS-1:0] o_loaded,
-    output mshr_idx_t                  o_owner        [FILL_SLOTS],
+    // Fields of the released MSHR at the fill beat
+    input  logic                            i_take_valid,
+    input  fill_idx_t                       i_take_slot,
+    input  line_addr_t                      i_take_line,
+    input  way_t                            i_take_way,
+    input  logic                            i_take_no_allocate,
+    input  part_t                           i_take_part,
+    input  logic                            i_take_error,
+    input  line_strb_t                      i_take_strb,
+    input  tracker_idx_t [MSHR_TARGETS-1:0] i_take_reads,
+    input  logic         [TARGET_CNT_W-1:0] i_take_read_count,
+    output logic         [  FILL_SLOTS-1:0] o_free,
 
     // Merged line, one cycle after the beat
-    input logic                            i_load_valid,
-    input fill_idx_t                       i_load_slot,
-    input line_addr_t                      i_load_line,
-    input way_t                            i_load_way,
-    input logic                            i_load_no_allocate,
-    input part_t                           i_load_part,
-    input logic                            i_load_error,
-    input line_strb_t                      i_load_strb,
-    input line_data_t                      i_load_data,
-    input tracker_idx_t [MSHR_TARGETS-1:0] i_load_reads,
-    input logic         [TARGET_CNT_W-1:0] i_load_read_count,
-
-    // Hand-over from the MSHR
-    input logic      i_handover_valid,
-    input fill_idx_t i_handover_slot,
+    input logic       i_load_valid,
+    input fill_idx_t  i_load_slot,
+    input line_data_t i_load_data,
 
     output fill_status_t                  o_fill_status[FILL_SLOTS],
     output logic         [FILL_SLOTS-1:0] o_fill_freed,
@@ -66,10 +61,8 @@ module crl_fill_slots
   localparam int unsigned TARGET_W = $clog2(MSHR_TARGETS);
 
   // Slot state
-  logic         [  FILL_SLOTS-1:0] held_r;
   logic         [  FILL_SLOTS-1:0] loaded_r;
   logic         [  FILL_SLOTS-1:0] valid_r;
-  mshr_idx_t                       owner_r       [FILL_SLOTS];
   line_addr_t                      line_r        [FILL_SLOTS];
   way_t                            way_r         [FILL_SLOTS];
   logic         [  FILL_SLOTS-1:0] no_allocate_r;
@@ -90,7 +83,8 @@ module crl_fill_slots
   fill_write_t  [  FILL_SLOTS-1:0] fill_wr;
   logic         [  FILL_SLOTS-1:0] read_due;
   logic         [  FILL_SLOTS-1:0] done;
-  logic         [  FILL_SLOTS-1:0] handover;
+  logic         [  FILL_SLOTS-1:0] take;
+  logic         [  FILL_SLOTS-1:0] load;
   logic         [  FILL_SLOTS-1:0] inval_done;
 
   // One shared port each for read data, write-through and invalidate
@@ -129,36 +123,31 @@ module crl_fill_slots
 
   always_comb begin
     for (int f = 0; f < FILL_SLOTS; f++) begin
-      read_due[f] = valid_r[f] && (read_next_r[f] != read_count_r[f]);
+      read_due[f] = loaded_r[f] && (read_next_r[f] != read_count_r[f]);
       inval_done[f] = i_inval_done_valid && (i_inval_done_slot == fill_idx_t'(f));
-      done[f] = valid_r[f] && !bank_due_r[f] && !read_due[f] && !wt_due_r[f]
+      done[f] = loaded_r[f] && !bank_due_r[f] && !read_due[f] && !wt_due_r[f]
           && !inval_due_r[f] && !inval_wait_r[f];
-      handover[f] = i_handover_valid && (i_handover_slot == fill_idx_t'(f));
+      take[f] = i_take_valid && (i_take_slot == fill_idx_t'(f));
+      load[f] = i_load_valid && (i_load_slot == fill_idx_t'(f));
     end
   end
 
-  // Reservation, load and hand-over
+  // Take and load
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_r   <= '0;
       loaded_r <= '0;
       valid_r  <= '0;
     end else begin
       for (int f = 0; f < FILL_SLOTS; f++) begin
-        if (i_reserve_valid && i_reserve_slot == fill_idx_t'(f)) begin
-          held_r[f] <= 1'b1;
-        end else if (handover[f]) begin
-          held_r[f] <= 1'b0;
-        end
-        if (i_load_valid && i_load_slot == fill_idx_t'(f)) begin
-          loaded_r[f] <= 1'b1;
-        end else if (handover[f]) begin
-          loaded_r[f] <= 1'b0;
-        end
-        if (handover[f]) begin
+        if (take[f]) begin
           valid_r[f] <= 1'b1;
         end else if (done[f]) begin
           valid_r[f] <= 1'b0;
+        end
+        if (load[f]) begin
+          loaded_r[f] <= 1'b1;
+        end else if (done[f]) begin
+          loaded_r[f] <= 1'b0;
         end
       end
     end
@@ -168,7 +157,6 @@ module crl_fill_slots
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int f = 0; f < FILL_SLOTS; f++) begin
-        owner_r[f]       <= '0;
         line_r[f]        <= '0;
         way_r[f]         <= '0;
         no_allocate_r[f] <= 1'b0;
@@ -179,19 +167,14 @@ module crl_fill_slots
       end
     end else begin
       for (int f = 0; f < FILL_SLOTS; f++) begin
-        // The owner follows the beat at the queue head while the slot is free, which keeps
-        // the late reservation off its enable
-        if (o_free[f] && i_reserve_slot == fill_idx_t'(f)) begin
-          owner_r[f] <= i_reserve_mshr;
-        end
-        if (i_load_valid && i_load_slot == fill_idx_t'(f)) begin
-          line_r[f]        <= i_load_line;
-          way_r[f]         <= i_load_way;
-          no_allocate_r[f] <= i_load_no_allocate;
-          part_r[f]        <= i_load_part;
-          error_r[f]       <= i_load_error;
-          reads_r[f]       <= i_load_reads;
-          read_count_r[f]  <= i_load_read_count;
+        if (take[f]) begin
+          line_r[f]        <= i_take_line;
+          way_r[f]         <= i_take_way;
+          no_allocate_r[f] <= i_take_no_allocate;
+          part_r[f]        <= i_take_part;
+          error_r[f]       <= i_take_error;
+          reads_r[f]       <= i_take_reads;
+          read_count_r[f]  <= i_take_read_count;
         end
       end
     end
@@ -199,15 +182,17 @@ module crl_fill_slots
 
   always_ff @(posedge i_clk) begin
     for (int f = 0; f < FILL_SLOTS; f++) begin
-      if (i_load_valid && i_load_slot == fill_idx_t'(f)) begin
-        strb_r[f] <= i_load_strb;
+      if (take[f]) begin
+        strb_r[f] <= i_take_strb;
+      end
+      if (load[f]) begin
         data_r[f] <= i_load_data;
       end
     end
   end
 
   // Job flags
-  // The jobs are armed at hand-over, when the slot contents are settled.
+  // The jobs are armed when the merged line is loaded.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bank_due_r   <= '0;
@@ -216,7 +201,7 @@ module crl_fill_slots
       inval_wait_r <= '0;
     end else begin
       for (int f = 0; f < FILL_SLOTS; f++) begin
-        if (handover[f]) begin
+        if (load[f]) begin
           bank_due_r[f]   <= !no_allocate_r[f] && !error_r[f];
           wt_due_r[f]     <= error_r[f] && (strb_r[f] != '0);
           inval_due_r[f]  <= error_r[f] && !no_allocate_r[f];
@@ -253,7 +238,7 @@ module crl_fill_slots
 
   // Read targets
   // The port stays on one slot until its last read target is taken, and then
-  // moves round-robin. A slot handed over in this cycle is seen next cycle.
+  // moves round-robin. A slot loaded in this cycle is seen next cycle.
   assign o_rdata_valid = read_due[read_slot_r];
   assign read_fire = o_rdata_valid && i_rdata_ready;
   assign read_last = read_next_r[read_slot_r] + TARGET_CNT_W'(1) == read_count_r[read_slot_r];
@@ -279,7 +264,7 @@ module crl_fill_slots
       end
     end else begin
       for (int f = 0; f < FILL_SLOTS; f++) begin
-        if (handover[f]) begin
+        if (load[f]) begin
           read_next_r[f] <= '0;
         end else if (read_fire && read_slot_r == fill_idx_t'(f)) begin
           read_next_r[f] <= read_next_r[f] + TARGET_CNT_W'(1);
@@ -327,20 +312,20 @@ module crl_fill_slots
     end
   end
 
-  // Error record, one cycle after hand-over
+  // Error record, one cycle after the load
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       error_pulse_r <= 1'b0;
     end else begin
-      error_pulse_r <= i_handover_valid && error_r[i_handover_slot];
+      error_pulse_r <= i_load_valid && error_r[i_load_slot];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       error_line_r <= '0;
-    end else if (i_handover_valid) begin
-      error_line_r <= line_r[i_handover_slot];
+    end else if (i_load_valid) begin
+      error_line_r <= line_r[i_load_slot];
     end
   end
 
@@ -354,31 +339,30 @@ module crl_fill_slots
       o_fill_status[f].line        = line_r[f];
       o_fill_status[f].way         = way_r[f];
       o_fill_status[f].no_allocate = no_allocate_r[f];
-      o_owner[f]                   = owner_r[f];
     end
   end
 
-  assign o_free = ~(held_r | valid_r);
-  assign o_loaded = held_r & loaded_r;
+  assign o_free = ~valid_r;
   assign o_fill_freed = done;
 
   // Assertions
 `ifndef SYNTHESIS
-  a_reserve_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_reserve_valid |-> o_free[i_reserve_slot]);
+  a_take_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take_valid |-> o_free[i_take_slot]);
 
-  a_load_held :
+  a_load_after_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_load_valid |-> held_r[i_load_slot] && !loaded_r[i_load_slot]);
+      i_take_valid |=> i_load_valid && i_load_slot == $past(
+      i_take_slot
+  ));
 
-  a_handover_loaded :
+  a_load_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_handover_valid |-> held_r[i_handover_slot] && loaded_r[i_handover_slot]);
+      i_load_valid |-> valid_r[i_load_slot] && !loaded_r[i_load_slot]);
 
   a_read_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_load_valid |-> i_load_read_count <= TARGET_CNT_W'(MSHR_TARGETS));
+      i_take_valid |-> i_take_read_count <= TARGET_CNT_W'(MSHR_TARGETS));
 
   a_inval_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -75,18 +75,18 @@ module crl_mshr_file
 
   // MSHR entries
   logic         [       MSHRS-1:0] valid_r;
-  logic         [       MSHRS-1:0] closed_r;
+  logic         [       MSHRS-1:0] queued;
   logic         [       MSHRS-1:0] marked_r;
-  line_addr_t                      line_r             [     MSHRS];
-  way_t                            way_r              [     MSHRS];
+  line_addr_t                      line_r             [MSHRS];
+  way_t                            way_r              [MSHRS];
   logic         [       MSHRS-1:0] no_allocate_r;
   logic         [       MSHRS-1:0] prefetch_r;
-  part_t                           part_r             [     MSHRS];
-  core_t                           core_r             [     MSHRS];
-  logic         [TARGET_CNT_W-1:0] targets_r          [     MSHRS];
-  logic         [TARGET_CNT_W-1:0] reads_r            [     MSHRS];
-  tracker_idx_t [MSHR_TARGETS-1:0] trackers_r         [     MSHRS];
-  line_strb_t                      strb_r             [     MSHRS];
+  part_t                           part_r             [MSHRS];
+  core_t                           core_r             [MSHRS];
+  logic         [TARGET_CNT_W-1:0] targets_r          [MSHRS];
+  logic         [TARGET_CNT_W-1:0] reads_r            [MSHRS];
+  tracker_idx_t [MSHR_TARGETS-1:0] trackers_r         [MSHRS];
+  line_strb_t                      strb_r             [MSHRS];
 
   // Tag pipeline command
   logic                            alloc;
@@ -94,7 +94,7 @@ module crl_mshr_file
   logic                            cmd_write;
   logic                            promote;
   logic         [     INDEX_W-1:0] cmd_index;
-  logic         [     INDEX_W-1:0] marker_index       [     BANKS];
+  logic         [     INDEX_W-1:0] marker_index       [BANKS];
   logic         [       MSHRS-1:0] cmd_hit;
   logic         [       MSHRS-1:0] alloc_hit;
   logic         [       MSHRS-1:0] merge_hit;
@@ -109,25 +109,24 @@ module crl_mshr_file
   // verilator lint_off UNUSEDSIGNAL
   mshr_cmd_t                       cmd_r;
   // verilator lint_on UNUSEDSIGNAL
-  line_addr_t                      status_line        [     MSHRS];
+  line_addr_t                      status_line        [MSHRS];
   logic         [     INDEX_W-1:0] merge_prev_index_r;
 
   // Fill beat and hand-over
   logic                            beat_take;
   logic         [     INDEX_W-1:0] beat_mshr;
   fill_idx_t                       beat_slot;
-  logic                            handover;
-  fill_idx_t                       handover_slot;
-  logic         [     INDEX_W-1:0] handover_mshr;
   logic         [       MSHRS-1:0] marker_seen;
-  logic         [  FILL_SLOTS-1:0] slot_ready;
   logic         [       MSHRS-1:0] head_select;
   logic                            head_marked;
   logic                            head_prefetch;
   part_t                           head_part;
-  logic         [  FILL_SLOTS-1:0] slot_marked_r;
-  logic         [  FILL_SLOTS-1:0] slot_prefetch_r;
-  part_t                           slot_part_r        [FILL_SLOTS];
+  line_addr_t                      head_line;
+  way_t                            head_way;
+  logic                            head_no_allocate;
+  line_strb_t                      head_strb;
+  tracker_idx_t [MSHR_TARGETS-1:0] head_reads;
+  logic         [TARGET_CNT_W-1:0] head_read_count;
   logic                            slot_any_free;
   logic                            head_merged;
 
@@ -143,8 +142,8 @@ module crl_mshr_file
 
   // R input queue
   logic         [       BEATS-1:0] input_valid_r;
-  logic         [     INDEX_W-1:0] input_id_r         [     BEATS];
-  line_data_t                      input_data_r       [     BEATS];
+  logic         [     INDEX_W-1:0] input_id_r         [BEATS];
+  line_data_t                      input_data_r       [BEATS];
   logic         [       BEATS-1:0] input_error_r;
   logic                            input_head_r;
   logic                            input_tail_r;
@@ -155,19 +154,9 @@ module crl_mshr_file
 
   // Fill slot interface
   logic         [  FILL_SLOTS-1:0] slot_free;
-  logic         [  FILL_SLOTS-1:0] slot_loaded;
-  mshr_idx_t                       slot_owner         [FILL_SLOTS];
   logic                            load_valid_r;
   fill_idx_t                       load_slot_r;
-  logic         [       MSHRS-1:0] load_select_r;
-  line_addr_t                      load_line;
-  way_t                            load_way;
-  logic                            load_no_allocate;
-  part_t                           load_part;
-  line_strb_t                      load_strb;
-  tracker_idx_t [MSHR_TARGETS-1:0] load_reads;
-  logic         [TARGET_CNT_W-1:0] load_read_count;
-  logic                            load_error_r;
+  line_strb_t                      load_strb_r;
   line_data_t                      load_beat_r;
   line_data_t                      load_mask;
   line_data_t                      load_data;
@@ -238,21 +227,16 @@ module crl_mshr_file
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r  <= '0;
-      closed_r <= '0;
       marked_r <= '0;
     end else begin
       for (int m = 0; m < MSHRS; m++) begin
         if (alloc_hit[m]) begin
           valid_r[m]  <= 1'b1;
-          closed_r[m] <= 1'b0;
           // The bank may finish the marker in the very cycle the allocation is applied
           marked_r[m] <= cmd_r.no_allocate || marker_seen[m];
         end else begin
-          if (handover && handover_mshr == INDEX_W'(m)) begin
+          if (o_freed[m]) begin
             valid_r[m] <= 1'b0;
-          end
-          if (beat_take && beat_mshr == INDEX_W'(m)) begin
-            closed_r[m] <= 1'b1;
           end
           if (marker_seen[m]) begin
             marked_r[m] <= 1'b1;
@@ -387,6 +371,18 @@ module crl_mshr_file
     end
   end
 
+  // MSHRs whose beat waits in the queue
+  always_comb begin
+    queued = '0;
+    for (int k = 0; k < BEATS; k++) begin
+      for (int m = 0; m < MSHRS; m++) begin
+        if (input_valid_r[k] && input_id_r[k] == INDEX_W'(m)) begin
+          queued[m] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (input_push) begin
       input_id_r[input_tail_r]    <= INDEX_W'(i_m_rid);
@@ -396,13 +392,13 @@ module crl_mshr_file
   end
 
   // Fill beat
-  // The head beat waits while T3 merges into its MSHR in this cycle or did so
-  // in the last one. A merge of the last cycle is still in flight to the line
-  // buffer, and the read below must not meet that write.
-  assign head_merged = (merge && cmd_index == head_mshr)
-      || (merge_prev_r && merge_prev_index_r == head_mshr);
+  // An MSHR whose beat sits in the input queue refuses merges, so T3 never merges into the head
+  // MSHR and the beat is taken from registered state alone. The beat still waits for a merge
+  // of the last cycle, whose write is in flight to the line buffer row that the beat reads,
+  // and for the victim marker of its allocation.
+  assign head_merged = merge_prev_r && merge_prev_index_r == head_mshr;
   assign slot_any_free = |slot_free;
-  assign beat_take = head_valid && slot_any_free && !head_merged;
+  assign beat_take = head_valid && slot_any_free && !head_merged && head_marked;
   assign beat_mshr = head_mshr;
   assign input_pop = beat_take;
 
@@ -415,8 +411,32 @@ module crl_mshr_file
     end
   end
 
-  // The line buffer is read for the head beat whether or not it is taken,
-  // which keeps the late T3 command off the RAM read enable.
+  // Head entry, read by one-hot select
+  always_comb begin
+    head_marked      = 1'b0;
+    head_prefetch    = 1'b0;
+    head_part        = '0;
+    head_line        = '0;
+    head_way         = '0;
+    head_no_allocate = 1'b0;
+    head_strb        = '0;
+    head_reads       = '0;
+    head_read_count  = '0;
+    for (int m = 0; m < MSHRS; m++) begin
+      head_select[m] = head_mshr == INDEX_W'(m);
+      head_marked |= head_select[m] && (marked_r[m] || marker_seen[m]);
+      head_prefetch |= head_select[m] && prefetch_r[m];
+      head_part |= part_r[m] & {$bits(part_t) {head_select[m]}};
+      head_line |= line_r[m] & {$bits(line_addr_t) {head_select[m]}};
+      head_way |= way_r[m] & {$bits(way_t) {head_select[m]}};
+      head_no_allocate |= no_allocate_r[m] && head_select[m];
+      head_strb |= strb_r[m] & {STRB_W{head_select[m]}};
+      head_reads |= trackers_r[m] & {($bits(tracker_idx_t) * MSHR_TARGETS) {head_select[m]}};
+      head_read_count |= reads_r[m] & {TARGET_CNT_W{head_select[m]}};
+    end
+  end
+
+  // The line buffer is read for the head beat whether or not it is taken
   assign buffer_rd = head_valid;
   assign buffer_rd_index = head_mshr;
 
@@ -429,100 +449,24 @@ module crl_mshr_file
     end
   end
 
-  // The head beat is copied whether or not it is taken, because the load stage only looks at
-  // these registers after a taken beat, and the late T3 merge must not steer 512 enables.
   always_ff @(posedge i_clk) begin
     if (head_valid) begin
-      load_slot_r   <= beat_slot;
-      load_select_r <= head_select;
-      load_error_r  <= input_error_r[input_head_r];
-      load_beat_r   <= input_data_r[input_head_r];
+      load_slot_r <= beat_slot;
+      load_strb_r <= head_strb;
+      load_beat_r <= input_data_r[input_head_r];
     end
   end
 
-  always_comb begin
-    load_line        = '0;
-    load_way         = '0;
-    load_no_allocate = 1'b0;
-    load_part        = '0;
-    load_strb        = '0;
-    load_reads       = '0;
-    load_read_count  = '0;
-    for (int m = 0; m < MSHRS; m++) begin
-      load_line |= line_r[m] & {$bits(line_addr_t) {load_select_r[m]}};
-      load_way |= way_r[m] & {$bits(way_t) {load_select_r[m]}};
-      load_no_allocate |= no_allocate_r[m] && load_select_r[m];
-      load_part |= part_r[m] & {$bits(part_t) {load_select_r[m]}};
-      load_strb |= strb_r[m] & {STRB_W{load_select_r[m]}};
-      load_reads |= trackers_r[m] & {($bits(tracker_idx_t) * MSHR_TARGETS) {load_select_r[m]}};
-      load_read_count |= reads_r[m] & {TARGET_CNT_W{load_select_r[m]}};
-    end
-  end
-
-  assign load_mask = bytes_to_bits(load_strb);
+  assign load_mask = bytes_to_bits(load_strb_r);
   assign load_data = (load_beat_r & ~load_mask) | (buffer_rd_data & load_mask);
 
-  // Hand-over
-  // A loaded slot takes over once the victim marker of its MSHR is done. The
-  // lowest slot goes first, one per cycle, so o_freed has one bit at most.
-  // The marker state, partition and prefetch flag of the owner are copied to
-  // the slot at the beat, which keeps the 48-way muxes off the path into the
-  // occupancy counts.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_marked_r   <= '0;
-      slot_prefetch_r <= '0;
-      for (int f = 0; f < FILL_SLOTS; f++) begin
-        slot_part_r[f] <= '0;
-      end
-    end else begin
-      for (int f = 0; f < FILL_SLOTS; f++) begin
-        if (slot_free[f] && beat_slot == fill_idx_t'(f)) begin
-          slot_marked_r[f]   <= head_marked;
-          slot_prefetch_r[f] <= head_prefetch;
-          slot_part_r[f]     <= head_part;
-        end else begin
-          for (int b = 0; b < BANKS; b++) begin
-            if (i_marker_valid[b] && i_marker_mshr[b] == slot_owner[f]) begin
-              slot_marked_r[f] <= 1'b1;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // Head entry fields, copied into the free slot that the next beat would reserve
-  always_comb begin
-    head_marked   = 1'b0;
-    head_prefetch = 1'b0;
-    head_part     = '0;
-    for (int m = 0; m < MSHRS; m++) begin
-      head_select[m] = head_mshr == INDEX_W'(m);
-      head_marked |= head_select[m] && (marked_r[m] || marker_seen[m]);
-      head_prefetch |= head_select[m] && prefetch_r[m];
-      head_part |= part_r[m] & {$bits(part_t) {head_select[m]}};
-    end
-  end
-
-  assign slot_ready = slot_loaded & slot_marked_r;
-
-  always_comb begin
-    handover_slot = '0;
-    for (int f = FILL_SLOTS - 1; f >= 0; f--) begin
-      if (slot_ready[f]) begin
-        handover_slot = fill_idx_t'(f);
-      end
-    end
-  end
-
-  assign handover = |slot_ready;
-  assign handover_mshr = INDEX_W'(slot_owner[handover_slot]);
-
+  // Release
+  // The taken beat releases its MSHR at once. Its fields move to the fill slot in the same
+  // cycle, so the line shows in the fill status from the next cycle, when the MSHR is free.
   always_comb begin
     o_freed = '0;
-    if (handover) begin
-      o_freed[handover_mshr] = 1'b1;
+    if (beat_take) begin
+      o_freed = head_select;
     end
   end
 
@@ -553,9 +497,9 @@ module crl_mshr_file
       .i_alloc_part      (i_cmd.part),
       .i_alloc_prefetch  (i_cmd.prefetch),
       .i_promote         (promote),
-      .i_release_valid   (handover),
-      .i_release_part    (slot_part_r[handover_slot]),
-      .i_release_prefetch(slot_prefetch_r[handover_slot]),
+      .i_release_valid   (beat_take),
+      .i_release_part    (head_part),
+      .i_release_prefetch(head_prefetch),
       .o_demand_ok       (o_demand_ok),
       .o_prefetch_ok     (o_prefetch_ok)
   );
@@ -585,7 +529,7 @@ module crl_mshr_file
       o_status[m].line        = line_r[m];
       o_status[m].way         = way_r[m];
       o_status[m].no_allocate = no_allocate_r[m];
-      o_status[m].open        = valid_r[m] && !closed_r[m];
+      o_status[m].open        = valid_r[m] && !queued[m];
       o_status[m].has_read    = reads_r[m] != '0;
       o_status[m].targets     = targets_r[m];
       o_status[m].prefetch    = prefetch_r[m];
@@ -616,25 +560,20 @@ module crl_mshr_file
   ) u_fill_slots (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_reserve_valid   (beat_take),
-      .i_reserve_slot    (beat_slot),
-      .i_reserve_mshr    (mshr_idx_t'(beat_mshr)),
+      .i_take_valid      (beat_take),
+      .i_take_slot       (beat_slot),
+      .i_take_line       (head_line),
+      .i_take_way        (head_way),
+      .i_take_no_allocate(head_no_allocate),
+      .i_take_part       (head_part),
+      .i_take_error      (input_error_r[input_head_r]),
+      .i_take_strb       (head_strb),
+      .i_take_reads      (head_reads),
+      .i_take_read_count (head_read_count),
       .o_free            (slot_free),
-      .o_loaded          (slot_loaded),
-      .o_owner           (slot_owner),
       .i_load_valid      (load_valid_r),
       .i_load_slot       (load_slot_r),
-      .i_load_line       (load_line),
-      .i_load_way        (load_way),
-      .i_load_no_allocate(load_no_allocate),
-      .i_load_part       (load_part),
-      .i_load_error      (load_error_r),
-      .i_load_strb       (load_strb),
       .i_load_data       (load_data),
-      .i_load_reads      (load_reads),
-      .i_load_read_count (load_read_count),
-      .i_handover_valid  (handover),
-      .i_handover_slot   (handover_slot),
       .o_fill_status     (o_fill_status),
       .o_fill_freed      (o_fill_freed),
       .o_fill_wr_valid   (o_fill_wr_valid),
@@ -657,8 +596,6 @@ module crl_mshr_file
 
   // Assertions
 `ifndef SYNTHESIS
-  localparam int unsigned RETIRE_BOUND = 2 * FILL_SLOTS;
-
   a_cmd_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> i_init_done);
 
@@ -701,17 +638,21 @@ module crl_mshr_file
   a_beat_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       input_push |-> i_m_rid < MEM_ID_W'(MSHRS) && valid_r[INDEX_W'(i_m_rid)]
-          && !closed_r[INDEX_W'(i_m_rid)] && i_m_rlast);
+          && !queued[INDEX_W'(i_m_rid)] && i_m_rlast);
 
   a_buffer_no_collision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       beat_take && buffer_wr_r |-> buffer_wr_index_r != head_mshr);
 
-  a_handover_closed :
+  a_take_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      handover |-> valid_r[handover_mshr] && closed_r[handover_mshr] && marked_r[handover_mshr]
-          && slot_part_r[handover_slot] == part_r[handover_mshr]
-          && slot_prefetch_r[handover_slot] == prefetch_r[handover_mshr]);
+      beat_take |-> valid_r[beat_mshr] && !o_status[beat_mshr].open && !alloc_hit[beat_mshr]
+          && (marked_r[beat_mshr] || marker_seen[beat_mshr]));
+
+  // The slot's fields were read from the entry at the beat, and no command changed them since
+  a_take_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_take |-> !(merge_r && cmd_hit[beat_mshr]));
 
   a_rready_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_m_rready);
@@ -730,9 +671,6 @@ module crl_mshr_file
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         targets_r[m] <= TARGET_CNT_W'(MSHR_TARGETS) && reads_r[m] <= targets_r[m]);
 
-    a_retire :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        valid_r[m] && closed_r[m] && marked_r[m] |-> ##[1:RETIRE_BOUND] !valid_r[m]);
   end
 `endif
 

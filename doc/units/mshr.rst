@@ -12,7 +12,7 @@ The file is split into four modules:
    * - Module
      - Contents
    * - ``crl_mshr_file``
-     - entries, line buffer, R input queue, fill beat, hand-over, status
+     - entries, line buffer, R input queue, fill beat, release, status
    * - ``crl_mshr_quota``
      - MSHRs held per partition, demand and prefetch permits
    * - ``crl_mshr_ar_queue``
@@ -53,20 +53,18 @@ Memory reads
 
 Every allocation queues one memory read, no-allocate entries included. The read leaves on AR in the cycle after the allocation, unless older reads are still waiting, in which case the reads go out in allocation order. ARID is the entry index and ARADDR is the line address with six zero bits. The AR outputs come from a register that holds its value until ARREADY.
 
-Fill beat and hand-over
-~~~~~~~~~~~~~~~~~~~~~~~
+Fill beat and release
+~~~~~~~~~~~~~~~~~~~~~
 
-R beats go into a two-entry input queue. RREADY is high whenever the queue has room, and low during reset. The beat at the head of the queue, for entry m, is taken in a cycle when all of these hold:
+R beats go into a two-entry input queue. RREADY is high whenever the queue has room, and low during reset. An entry whose beat waits in the queue shows ``open`` low, so T3 stops merging into it from the cycle after the R handshake. The beat at the head of the queue, for entry m, is taken in a cycle when all of these hold:
 
-* a fill slot is free (neither reserved nor busy),
-* T3 does not merge into m in this cycle,
-* T3 did not merge into m in the previous cycle.
+* a fill slot is free,
+* T3 did not merge into m in the previous cycle,
+* m's victim marker has completed (``i_marker_valid[b]`` with ``i_marker_mshr[b] == m``, where b is set[1:0], in this cycle or earlier). No-allocate entries have no marker.
 
-The last rule exists because the line buffer write of that merge happens in this cycle, and the beat reads m's row in the same cycle. A merge into m also wins over the beat in its own cycle, as required of every unit.
+The second rule exists because the line buffer write of that merge happens in this cycle, and the beat reads m's row in the same cycle. T3 cannot merge into m in the cycle of the take, because m is already closed then, so the take depends on registers only.
 
-From the taken beat on, m is closed (``open`` is low from the next cycle) and the lowest free fill slot is reserved for m. In the next cycle the line buffer row arrives and we form the merged line, the memory data under the inverse of m's strobe mask and the written bytes under the mask. The merged line, its set, way, partition, strobe mask, read trackers and the error flag are loaded into the reserved slot. A reserved slot is not yet shown in ``o_fill_status``, so during this time the tag pipeline still matches the closed MSHR and replays on it.
-
-The hand-over happens two cycles after the beat at the earliest, once m's victim marker has completed (``i_marker_valid[b]`` with ``i_marker_mshr[b] == m``, where b is set[1:0]). No-allocate entries have no marker. At hand-over, ``o_freed[m]`` pulses, m becomes free, and the slot becomes valid in ``o_fill_status``. If several slots are ready, the lowest goes first. An entry is therefore held for the memory latency plus four cycles (one in the AR register, one in the R input queue and two from the beat to the hand-over).
+The taken beat releases m at once. ``o_freed[m]`` pulses, and the lowest free fill slot takes m's line, way, partition, strobe mask, read trackers and the beat's error flag in the same cycle. From the next cycle m is free and the slot is valid in ``o_fill_status``, so a lookup of the line finds the slot instead. The line buffer row is read in the cycle of the take, and one cycle later we form the merged line (the memory data under the inverse of m's strobe mask and the written bytes under the mask) and load it into the slot, which then starts its jobs. A new allocation of m writes the line buffer at the earliest two cycles after the take, after that read. An entry is therefore held for the memory latency plus two cycles (one in the AR register and one in the R input queue).
 
 Here is an example without back-pressure, with the ALLOC of entry 5 in cycle 10 and a memory latency of 100 cycles:
 
@@ -83,15 +81,13 @@ Here is an example without back-pressure, with the ALLOC of entry 5 in cycle 10 
    * - 111
      - R beat with RID 5 enters the input queue
    * - 112
-     - beat taken, slot reserved, line buffer row read
+     - entry 5 closed in the status, beat taken, ``o_freed[5]`` pulses, slot taken, line buffer row read
    * - 113
-     - merged line loaded into the slot, entry 5 closed in the status
+     - entry 5 free, slot valid in ``o_fill_status``, merged line loaded into the slot
    * - 114
-     - hand-over, ``o_freed[5]`` pulses
-   * - 115
-     - slot valid in ``o_fill_status``, entry 5 free
+     - slot jobs start (bank write, read data)
 
-Reserving the slot at the beat matters. If two entries took their beats with only one free slot, the second could find no slot at hand-over with its merges already closed, and its fill would be lost.
+Waiting for the marker before the take keeps a fill from overtaking an older queued hit on its way, and the R queue holds the beat meanwhile.
 
 Fill slots
 ~~~~~~~~~~
@@ -101,19 +97,19 @@ A valid slot has up to three jobs. It offers ``o_fill_wr[f]`` (set, way, line) t
 Error fills
 ~~~~~~~~~~~
 
-A beat with RRESP other than OKAY makes an error fill. It goes through the same beat, load and hand-over steps, but its slot does not write the bank. Instead:
+A beat with RRESP other than OKAY makes an error fill. It goes through the same take and load steps, but its slot does not write the bank. Instead:
 
 * every read target gets SLVERR with zero data,
 * if any strobe was merged, the written bytes go to the WBB as ``write_through_t`` with the strobe mask as strobes (``o_wt_valid`` until ``i_wt_ready``),
 * unless the entry is no-allocate, the slot asks the tag pipeline to invalidate its way (``o_inval_valid`` until ``i_inval_ready``) and then waits for ``i_inval_done_valid`` with its slot index,
-* ``o_fill_error_valid`` pulses with the line, one cycle after the hand-over, for the error registers.
+* ``o_fill_error_valid`` pulses with the line, one cycle after the merged line is loaded, for the error registers.
 
 The slot stays valid until the invalidate has left T3, so a lookup of the line keeps replaying on the slot instead of hitting the stale way.
 
 Timing
 ~~~~~~
 
-The T3 command arrives late in its cycle, so the entries take it one cycle later from a register. In that cycle the status shows the waiting command as if it were applied (a new entry valid and open with its line, way and first target, a merged entry with one more target), and the memory read takes its line from the same view, so the tag pipeline and the AR channel see no difference. The free index leaves the waiting entry out at once. The command index is the matched MSHR whenever the op matched one and the free index otherwise, which T3 knows early, so only the command's valid bit and kind are late. Its write data waits in a register before the line buffer, and the strobe mask is updated with the entry one cycle late. A fill beat cannot be taken in the cycle of a merge or the one after, so it always finds the merged targets and strobes in place. Everything that the hand-over needs (marker done, partition, prefetch flag) is copied into the slot at the beat, so no 48-way mux lies on the path into the occupancy counts. The timing results are in Synthesis, Results.
+The T3 command arrives late in its cycle, so the entries take it one cycle later from a register. In that cycle the status shows the waiting command as if it were applied (a new entry valid and open with its line, way and first target, a merged entry with one more target), and the memory read takes its line from the same view, so the tag pipeline and the AR channel see no difference. The free index leaves the waiting entry out at once. The command index is the matched MSHR whenever the op matched one and the free index otherwise, which T3 knows early, so only the command's valid bit and kind are late. Its write data waits in a register before the line buffer, and the strobe mask is updated with the entry one cycle late. A fill beat cannot be taken in the cycle of a merge or the one after, so it always finds the merged targets and strobes in place. The head of the input queue comes from registers, so the take, the release into the occupancy counts and the slot fields all start from registers, and the 48-way muxes of the head entry select by compare. The load stage copies the head beat whether or not it is taken, so no take signal steers the 512-bit enables. The timing results are in Synthesis, Results.
 
 Assertions
 ~~~~~~~~~~
@@ -125,10 +121,10 @@ The file checks its inputs and its own state with concurrent assertions:
 * At most 12 valid entries are prefetches, and at most one ``o_freed`` bit is set.
 * An R beat names an open entry, and a marker names a valid entry of its bank whose marker is still due.
 * The line buffer is never read and written at the same row when a beat is taken.
-* A closed entry whose marker is done is released within 8 cycles.
+* A taken beat names a valid, closed entry whose marker is done and on which no command is being applied.
 * The AR, read data, write-through, invalidate and fill write outputs hold steady while they wait for ready.
 
 Unit testbench
 ~~~~~~~~~~~~~~
 
-The testbench in ``dv/unit/mshr`` stands in for the tag pipeline, the memory, the banks and the other units, and checks every output against its own model of the allocations. ``make test`` runs every case in the full-size and the layout build with Verilator and ends with a line such as ``11 passed, 0 failed``. The window cases aim merges at entries whose R beat was just taken, and fail unless merges landed in every cycle from the one where the beat was offered to five cycles after it.
+The testbench in ``dv/unit/mshr`` stands in for the tag pipeline, the memory, the banks and the other units, and checks every output against its own model of the allocations. ``make test`` runs every case in the full-size and the layout build with Verilator and ends with a line such as ``11 passed, 0 failed``. The window cases aim merges at entries whose R beat was just offered, and fail unless merges landed both in a cycle where the beat was offered and in the cycle of its handshake, or if any merge landed after the handshake.

@@ -343,6 +343,7 @@ module tb_mshr_file
             longint age;
             age = cycle - r_beat_cycle[rec];
             window_hits[(age>WINDOW)?WINDOW : int'(age)]++;
+            if (age > 0) fail($sformatf("merge into MSHR %0d %0d cycles after its beat", m, age));
           end else if (r_presented && r_presented_record == rec) begin
             window_hits[-1]++;
           end
@@ -389,31 +390,7 @@ module tb_mshr_file
         end
       end
 
-      // Hand-over, at most one per cycle
-      handed_count = 0;
-      for (int m = 0; m < MSHRS; m++) begin
-        if (freed[m]) begin
-          int rec;
-          handed_count++;
-          rec = mshr_record[m];
-          if (rec < 0) begin
-            fail($sformatf("free MSHR %0d released", m));
-          end else begin
-            if (!r_beat_sent[rec]) fail($sformatf("MSHR %0d released before its beat", m));
-            else if (cycle - r_beat_cycle[rec] < 2)
-              fail($sformatf(
-                   "MSHR %0d released %0d cycles after its beat", m, cycle - r_beat_cycle[rec]));
-            if (!r_marked[rec]) fail($sformatf("MSHR %0d released before its marker", m));
-            r_handed[rec]  = 1;
-            mshr_record[m] = -1;
-            held[r_part[rec]]--;
-            if (r_prefetch[rec]) prefetch_held--;
-          end
-        end
-      end
-      if (handed_count > 1) fail("more than one MSHR released in a cycle");
-
-      // Markers
+      // Markers, ahead of the release, which may use a marker of the same cycle
       for (int b = 0; b < BANKS; b++) begin
         if (marker_valid[b]) begin
           int rec;
@@ -425,6 +402,30 @@ module tb_mshr_file
           end
         end
       end
+
+      // Release, at most one per cycle
+      handed_count = 0;
+      for (int m = 0; m < MSHRS; m++) begin
+        if (freed[m]) begin
+          int rec;
+          handed_count++;
+          rec = mshr_record[m];
+          if (rec < 0) begin
+            fail($sformatf("free MSHR %0d released", m));
+          end else begin
+            if (!r_beat_sent[rec]) fail($sformatf("MSHR %0d released before its beat", m));
+            else if (cycle - r_beat_cycle[rec] < 1)
+              fail($sformatf(
+                   "MSHR %0d released %0d cycles after its beat", m, cycle - r_beat_cycle[rec]));
+            if (!r_marked[rec]) fail($sformatf("MSHR %0d released before its marker", m));
+            r_handed[rec]  = 1;
+            mshr_record[m] = -1;
+            held[r_part[rec]]--;
+            if (r_prefetch[rec]) prefetch_held--;
+          end
+        end
+      end
+      if (handed_count > 1) fail("more than one MSHR released in a cycle");
 
       // Fill slot work
       for (int f = 0; f < FILL_SLOTS; f++) begin
@@ -856,9 +857,10 @@ module tb_mshr_file
       if (!r_finished[rec])
         fail($sformatf("allocation %0d (line %h) never finished", rec, r_line[rec]));
     end
-    // The beat is taken inside the design one cycle or more after the R handshake
+    // An MSHR refuses merges from the cycle after its R handshake, so merges land only while the
+    // beat is offered and in the handshake cycle
     if (check_window != 0) begin
-      for (int k = -1; k <= 5; k++) begin
+      for (int k = -1; k <= 0; k++) begin
         if (window_hits[k] == 0) fail($sformatf("no merge %0d cycles after a fill beat", k));
       end
     end
