@@ -301,21 +301,24 @@ module crl_bank
   end
 
   // Result hand-off
-  // The line mux takes its select from a register of its own, so the wide fan-out of that
-  // select stays off the path from the queue count to the valid and tracker outputs.
-  bank_result_t fresh;
-  bank_result_t front;
-  bank_result_t hold_front;
-  logic         hold_line_r;
-  logic         front_valid;
-  logic         front_victim_sent;
-  logic         front_read_sent;
-  logic         hold_any;
-  logic         victim_done;
-  logic         read_done;
-  logic         complete;
-  logic         hold_push;
-  logic         hold_pop;
+  // The line mux takes its selects from registers of their own, a flag and a one-hot copy of
+  // the read pointer, so their wide fan-out stays off the path from the queue state to the
+  // valid and tracker outputs.
+  bank_result_t                  fresh;
+  bank_result_t                  front;
+  bank_result_t                  hold_front;
+  line_data_t                    hold_line;
+  logic                          hold_line_r;
+  logic         [HOLD_DEPTH-1:0] hold_line_pick_r;
+  logic                          front_valid;
+  logic                          front_victim_sent;
+  logic                          front_read_sent;
+  logic                          hold_any;
+  logic                          victim_done;
+  logic                          read_done;
+  logic                          complete;
+  logic                          hold_push;
+  logic                          hold_pop;
 
   always_comb begin
     fresh             = result_out_r;
@@ -334,10 +337,15 @@ module crl_bank
       end
     end
 
+    hold_line = '0;
+    for (int k = 0; k < HOLD_DEPTH; k++) begin
+      hold_line |= hold_r[k].data & {DATA_W{hold_line_pick_r[k]}};
+    end
+
     hold_any          = (hold_count_r != '0);
     front_valid       = hold_any || result_valid_r;
     front             = hold_any ? hold_front : fresh;
-    front.data        = hold_line_r ? hold_front.data : fresh.data;
+    front.data        = hold_line_r ? hold_line : fresh.data;
     front_victim_sent = hold_any && front_victim_sent;
     front_read_sent   = hold_any && front_read_sent;
 
@@ -369,11 +377,15 @@ module crl_bank
       hold_victim_sent_r <= '0;
       hold_read_sent_r   <= '0;
       hold_line_r        <= 1'b0;
+      hold_line_pick_r   <= HOLD_DEPTH'(1);
       o_marker_valid     <= 1'b0;
     end else begin
       hold_count_r <= hold_count_r + HOLD_W'(hold_push) - HOLD_W'(hold_pop);
       hold_line_r  <= (hold_count_r + HOLD_W'(hold_push) - HOLD_W'(hold_pop)) != '0;
-      if (hold_pop) hold_read_r <= hold_next(hold_read_r);
+      if (hold_pop) begin
+        hold_read_r <= hold_next(hold_read_r);
+        hold_line_pick_r <= {hold_line_pick_r[HOLD_DEPTH-2:0], hold_line_pick_r[HOLD_DEPTH-1]};
+      end
       if (hold_push) hold_write_r <= hold_next(hold_write_r);
       if (hold_any && !complete) begin
         if (o_victim_valid && i_victim_ready) hold_victim_sent_r[hold_read_r] <= 1'b1;
@@ -414,7 +426,8 @@ module crl_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(hold_push && !hold_pop && hold_count_r == HOLD_W'(HOLD_DEPTH)));
   a_hold_line_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_line_r == hold_any);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold_line_r == hold_any && hold_line_pick_r == HOLD_DEPTH'(1) << hold_read_r);
   a_hold_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       hold_read_r < HOLD_PTR_W'(HOLD_DEPTH) && hold_write_r < HOLD_PTR_W'(HOLD_DEPTH));

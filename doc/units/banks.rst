@@ -6,7 +6,7 @@ The data array is split into four banks (``crl_data_banks``, one ``crl_bank`` ea
 Requests
 ~~~~~~~~
 
-The tag pipeline sends at most one ``bank_req_t`` per cycle, routed by ``bank_of(set)``, and only to a bank whose ``o_space`` bit was set at the start of the cycle. Each bank queues up to four requests in order. ``o_space`` comes from the queue count register, and ``o_freed[b]`` pulses when bank b frees a queue entry.
+The tag pipeline sends at most one ``bank_req_t`` per cycle, routed by ``bank_of(set)``, and only to a bank whose ``o_space`` bit was set at the start of the cycle. Each bank queues up to four requests in order. ``o_space`` comes from the queue count register, and ``o_freed[b]`` pulses when bank b frees a queue entry. The request arrives late in its cycle, so the queue slot at the push pointer is written with the request port in every cycle that the queue has room (or frees its oldest entry), and the request valid only moves the pointers and counts.
 
 A request can name several actions, and they run in this order:
 
@@ -24,7 +24,7 @@ A request moves through three stages. In the issue stage the bank picks what use
 
 The RAM registers come in four copies, and each copy drives only the macros of its own quarter of the words. A copy loads only when its quarter is accessed. At full size an address register then drives 16 macros and a data register eight, which matters because synthesis does not buffer the nets to the macro pins. Loading only on its own quarter also keeps synthesis from merging the copies into one register. The read-modify-write of a partial write spans four cycles, from the read decision to the write-back, so a queue head on the same word waits while the partial write is in the access stage. A head on another word goes on.
 
-Read lines leave through a three-entry result queue. When that queue is empty the line is offered straight from the RAM output, so a hit read costs three bank cycles. If the line is not taken at once it moves into the result queue and waits there, and the bank holds back its next request. The line is written into the free queue entry in every result cycle whether it is taken or not, so the enable of the 512 data bits does not wait for the ready inputs. Only the queue pointers and the flags that record which outputs already took the line depend on ready. The issue stage starts a request only when the result queue, the result stage and the access stage together hold at most two requests. This check uses registers only, and with the outputs taken every cycle a bank still starts one request per cycle.
+Read lines leave through a three-entry result queue. When that queue is empty the line is offered straight from the RAM output, so a hit read costs three bank cycles. If the line is not taken at once it moves into the result queue and waits there, and the bank holds back its next request. The line is written into the free queue entry in every result cycle whether it is taken or not, so the enable of the 512 data bits does not wait for the ready inputs. Only the queue pointers and the flags that record which outputs already took the line depend on ready. The 512-bit line mux in front of the outputs takes its select from a register of its own, a copy of "the result queue is not empty", so the high fan-out of that select does not delay the valid, tracker and marker fields that the responses and the WBB decide on. The issue stage starts a request only when the result queue, the result stage and the access stage together hold at most two requests. This check uses registers only, and with the outputs taken every cycle a bank still starts one request per cycle.
 
 A request leaves the result queue once all of its lines have been taken. Its marker pulses in the next cycle, so a marker is never seen before the lines of the same or of any earlier request.
 
