@@ -112,6 +112,7 @@ module crl_read_tracker
   part_t                          part_r        [ENTRIES];
   logic         [      LEN_W-1:0] beats_r       [ENTRIES];
   tracker_idx_t                   next_r        [ENTRIES];
+  tracker_idx_t                   prev_r        [ENTRIES];
 
   // Allocation limits
   logic         [    COUNT_W-1:0] held_r        [  PARTS];
@@ -205,17 +206,20 @@ module crl_read_tracker
   end
 
   // Head hand-over
+  // A bypassed entry hands the head to the entry whose predecessor it is. Every entry that is
+  // valid and not a head has a predecessor, so each compares its own prev_r with the arriving
+  // tracker, and the late data index does not pass a 128-way mux of next_r.
   entry_mask_t  pass_onehot;
-  logic         bypass_linked;
-  tracker_idx_t bypass_next;
+  entry_mask_t  bypass_pass;
+  tracker_idx_t tail_index;
 
   always_comb begin
-    bypass_linked = |(data_onehot & linked_r);
-    bypass_next   = '0;
-    for (int e = 0; e < ENTRIES; e++) bypass_next |= data_onehot[e] ? next_r[e] : '0;
-    pass_onehot = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      bypass_pass[e] = valid_r[e] && !head_r[e] && (prev_r[e] == i_data_tracker);
+    end
+    pass_onehot = i_data_bypass ? bypass_pass : '0;
     if (issue_fire && issue_last && issue_linked) pass_onehot |= entry_mask_t'(1) << issue_next;
-    if (i_data_bypass && bypass_linked) pass_onehot |= entry_mask_t'(1) << bypass_next;
+    tail_index = index_of(tail_hit);
   end
 
   // Control state
@@ -260,7 +264,9 @@ module crl_read_tracker
         beats_r[e] <= i_alloc.error ? i_alloc.len : '0;
       end
       if (issue_fire && !issue_last && issue_onehot[e]) beats_r[e] <= issue_beats - 1'b1;
-      if (alloc_link && tail_hit[e]) next_r[e] <= o_free_index;
+      // A tail that is issued or bypassed in this cycle is not linked, and its next_r is unused
+      if (i_alloc_valid && tail_hit[e]) next_r[e] <= o_free_index;
+      if (alloc_onehot[e]) prev_r[e] <= tail_index;
     end
   end
 
@@ -390,6 +396,10 @@ module crl_read_tracker
   )));
   a_issue_in_id_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_fire |-> !issue_older_pending);
+  a_bypass_successor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_data_bypass |-> bypass_pass == (linked_r[i_data_tracker] ?
+          entry_mask_t'(1) << next_r[i_data_tracker] : '0));
   a_bypass_in_id_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_data_bypass |-> !bypass_older_pending);
 `endif
