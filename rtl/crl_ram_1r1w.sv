@@ -59,8 +59,10 @@ module crl_ram_1r1w #(
       end else begin
         rd_data_r <= 'x;
       end
-      if (i_wr_en) begin
-        mem_r[i_wr_addr] <= (mem_r[i_wr_addr] & ~i_wr_mask) | (i_wr_data & i_wr_mask);
+      for (int k = 0; k < DEPTH; k++) begin
+        if (i_wr_en && i_wr_addr == AW'(k)) begin
+          mem_r[k] <= (mem_r[k] & ~i_wr_mask) | (i_wr_data & i_wr_mask);
+        end
       end
     end
 
