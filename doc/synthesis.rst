@@ -137,7 +137,7 @@ Results
 
 Slacks are from the synthesis timer (ideal clock, wires estimated by fan-out) and the layout
 estimate from the synthesis tool's model of placement and clock tree. Negative numbers are misses.
-The figures are from the RTL with the insertion predictor and the prefetch feedback unit in.
+The figures are from the RTL with the insertion predictor and the prefetch feedback unit in. The full-size column is the run after the changes below, and the layout-size column is from the earlier RTL, because ``make synth-small`` was not run again.
 
 .. list-table::
    :header-rows: 1
@@ -146,10 +146,10 @@ The figures are from the RTL with the insertion predictor and the prefetch feedb
      - Full size (``make synth``)
      - Layout size (``make synth-small``)
    * - Cells
-     - 331,442
+     - 345,833
      - 280,144
    * - Flops
-     - 65,069
+     - 65,934
      - 59,671
    * - Latches
      - 0
@@ -158,61 +158,72 @@ The figures are from the RTL with the insertion predictor and the prefetch feedb
      - 345
      - 111
    * - Area (um2)
-     - 868,834
+     - 870,128
      - 143,961
    * - Worst slack (ps)
-     - -423
+     - -552
      - -366
    * - Layout estimate (ps)
-     - -72
+     - 65
      - 5
 
-Worst slack of each unit, measured by ``make synth`` at full size. A path belongs to the unit of
-its endpoint.
+Worst slack of each unit, measured by ``make synth`` at full size, once on the tree before the
+changes described below and once after them. A path belongs to the unit of its endpoint. The
+layout size was not run again for these changes.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Endpoints
-     - Worst slack (ps)
-     - Failing endpoints
+     - Worst slack before (ps)
+     - Failing before
+     - Worst slack after (ps)
+     - Failing after
    * - u_ingress
-     - 8,168
-     - -138
-     - 75
+     - -39
+     - 13
+     - -159
+     - 2,518
    * - u_tag_pipe
-     - 6,259
-     - -361
+     - -158
+     - 153
+     - -176
      - 157
    * - u_mshr_file
-     - 14,054
-     - -347
-     - 1,585
+     - -357
+     - 1,024
+     - -332
+     - 939
    * - u_data_banks
-     - 95,442
-     - -304
-     - 9,867
+     - -263
+     - 8,434
+     - -223
+     - 7,348
    * - u_wbb
-     - 7,363
-     - -423
-     - 1,680
+     - -272
+     - 1,431
+     - -552
+     - 1,675
    * - u_responses
-     - 7,550
-     - -334
-     - 1,660
+     - -117
+     - 244
+     - -239
+     - 1,074
    * - u_regs
-     - 3,136
-     - -100
-     - 23
-   * - rest of the top level
-     - 49
-     - 833
-     - 0
-   * - output ports
-     - 1,362
-     - 43
-     - 0
+     - -117
+     - 39
+     - -45
+     - 6
+   * - whole slice
+     - -357
+     - 
+     - -552
+     - 
+   * - layout estimate
+     - -27
+     - 
+     - +65
+     - 
 
 Nearly every remaining miss starts in the T3 decision of the tag pipeline, which takes most of
 the 2.35 ns cycle before its commands leave the pipeline. The worst paths end in the
@@ -232,3 +243,20 @@ registered bit. The MSHR file takes its commands from a register one cycle later
 waiting command in its status. The WBB writes its RAM and strobes one cycle after a command, reads
 its RAM for a read hit one cycle after the command, and sends its wake and free events from
 registers. The issue stage of the banks makes the unloaded read-hit latency 9 cycles.
+
+The bank queue entries are written with the request port in every cycle the queue has room,
+so the request valid from T3 only moves the pointers. The bank result mux takes its selects
+from registers of its own, so the path from a bank's result queue to the read tracker no longer
+waits for the fan-out of the 512-bit line mux, and the tracker hands the head of an ID chain to
+the entry whose predecessor is being bypassed by a compare in every entry instead of a 128-way
+mux. The MSHR file takes its fill beat from registered state only (see the MSHR file page), and
+every read of an MSHR, bank result queue or flop RAM entry selects by compare, so the synthesis
+lint no longer warns of reads past the end of these arrays.
+
+In the run after these changes most failing paths still start in T3 (``t3_op_r``) and end in
+state that a T3 command changes in the same cycle: the WBB entry state (-552 ps), the MSHR
+quota's promotion register and AR port register, and the bank result queue flags through the
+WBB's victim ready. Three paths of the units' own remain: the ingress result register to the
+wait state of the table entries (-159 ps, fan-out of the registered result), the read tracker's
+issue pick to its beat counts (-239 ps), and the register file's statistics (-45 ps). These are
+not fixed yet.

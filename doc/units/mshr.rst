@@ -64,7 +64,7 @@ R beats go into a two-entry input queue. RREADY is high whenever the queue has r
 
 The second rule exists because the line buffer write of that merge happens in this cycle, and the beat reads m's row in the same cycle. T3 cannot merge into m in the cycle of the take, because m is already closed then, so the take depends on registers only.
 
-The taken beat releases m at once. ``o_freed[m]`` pulses, and the lowest free fill slot takes m's line, way, partition, strobe mask, read trackers and the beat's error flag in the same cycle. From the next cycle m is free and the slot is valid in ``o_fill_status``, so a lookup of the line finds the slot instead. The line buffer row is read in the cycle of the take, and one cycle later we form the merged line (the memory data under the inverse of m's strobe mask and the written bytes under the mask) and load it into the slot, which then starts its jobs. A new allocation of m writes the line buffer at the earliest two cycles after the take, after that read. An entry is therefore held for the memory latency plus two cycles (one in the AR register and one in the R input queue).
+The taken beat releases m at once. ``o_freed[m]`` pulses, and the lowest free fill slot takes m's line, way, partition, strobe mask, read trackers and the beat's error flag in the same cycle. From the next cycle m is free and the slot is valid in ``o_fill_status``, so a lookup of the line finds the slot instead. The line buffer row is read in the cycle of the take, and one cycle later we form the merged line (the memory data under the inverse of m's strobe mask and the written bytes under the mask) and load it into the slot, which then starts its jobs. A new allocation of m writes the line buffer at the earliest two cycles after the take, after that read. An entry is therefore held for the memory latency plus two cycles (one in the AR register and one in the R input queue). With the 102-cycle memory of ``test_perf.test_streaming_misses`` the slice streams 0.455 lines per cycle (``make test``), short of the 0.47 required, because a freed entry is allocated again two cycles after its release on average.
 
 Here is an example without back-pressure, with the ALLOC of entry 5 in cycle 10 and a memory latency of 100 cycles:
 
