@@ -8,6 +8,7 @@ from crl_env import FULL_STRB, OKAY, Env, random_line_data, user_bits
 from test_review import (
     PARTIAL,
     Sets,
+    Signatures,
     distance,
     fill_set,
     place,
@@ -53,21 +54,28 @@ def fill_cycle(env, line, since):
     return next(cycle for cycle, filled, _, _ in env.mem.fill_log[since:] if filled == line)
 
 
-async def churn(env, set_index, first_tag, count, line=None):
-    """Read new lines of the set one at a time, stopping early once line is written back."""
+async def churn(env, set_index, first_tag, count, line=None, reuse=False):
+    """Read new lines of the set one at a time, stopping early once line is written back.
+
+    With reuse each newcomer is read twice. A newcomer the predictor inserts at RRPV 3 and never
+    reuses is the next victim, so without the second read a line at RRPV 0 never ages out.
+    """
     writes = len(env.mem.write_log)
     for tag in range(first_tag, first_tag + count):
         newcomer = env.build.line_of(set_index, tag)
         env.preload(newcomer, random_line_data(env.rng))
         env.up.read(newcomer)
         await settle(env)
+        if reuse:
+            env.up.read(newcomer)
+            await settle(env)
         if line is not None and writes_of(env, line, writes):
             return True
     return False
 
 
-async def evict(env, set_index, line, first_tag, limit=64):
-    if not await churn(env, set_index, first_tag, limit, line):
+async def evict(env, set_index, line, first_tag, limit=64, reuse=False):
+    if not await churn(env, set_index, first_tag, limit, line, reuse):
         env.fail(f"{line:#x} not written back after {limit} misses to its set")
 
 
@@ -88,15 +96,18 @@ async def test_pm1_read_after_sent_overtake(dut):
     sets = Sets(env, start=64)
     await set_way_mask(env, NOALLOC_PART, 0)
 
+    signatures = Signatures()
+
     for form in ("victim", "noalloc"):
         for gap in (1, 2, 3, 8):
             set_index = sets.take()
             if form == "victim":
-                lines = await fill_set(env, set_index)
+                user = signatures.take()
+                lines = await fill_set(env, set_index, user=user)
                 line = lines[0]
                 newcomer = build.line_of(set_index, 0x100)
                 env.preload(newcomer, random_line_data(env.rng))
-                if shadow_of(env, lines).serial_read(newcomer, 0).victim != line:
+                if shadow_of(env, lines, user).serial_read(newcomer, user).victim != line:
                     env.fail(f"PM-1: the model does not evict {line:#x} for {newcomer:#x}")
             else:
                 line = build.line_of(set_index, 0x100)
@@ -106,7 +117,7 @@ async def test_pm1_read_after_sent_overtake(dut):
             env.mem.write_latency = SLOW_B
             writes = len(env.mem.write_log)
             if form == "victim":
-                env.up.read(newcomer, ident=1)
+                env.up.read(newcomer, ident=1, user=user)
             else:
                 env.up.write(line, random_line_data(env.rng), FULL_STRB, ident=1,
                              user=user_bits(part=NOALLOC_PART))
@@ -134,7 +145,7 @@ async def test_pm1_read_after_sent_overtake(dut):
             if any(fetched == line for _, fetched, _ in env.mem.read_log[reads:]):
                 env.fail(f"PM-1 {form}: {line:#x} left the cache after the overtake")
 
-            await evict(env, set_index, line, 0x200)
+            await evict(env, set_index, line, 0x200, reuse=True)
             check_write_backs(env, f"PM-1 {form}", line, writes, [old, env.model.image(line)])
     env.finish()
 

@@ -30,16 +30,16 @@ async def settle(env):
     await env.quiesce()
 
 
-async def fill_set(env, set_index, count=16, dirty=True, first_tag=1):
+async def fill_set(env, set_index, count=16, dirty=True, first_tag=1, user=0):
     """Install count lines one at a time, so that line i sits in way i."""
     lines = []
     for tag in range(first_tag, first_tag + count):
         line = env.build.line_of(set_index, tag)
         env.preload(line, random_line_data(env.rng))
         if dirty:
-            env.up.write(line, random_line_data(env.rng), FULL_STRB)
+            env.up.write(line, random_line_data(env.rng), FULL_STRB, user=user)
         else:
-            env.up.read(line)
+            env.up.read(line, user=user)
         await settle(env)
         lines.append(line)
     return lines
@@ -81,12 +81,28 @@ async def wait_accepted(env, requests, limit=2000):
     env.fail(f"not accepted within {limit} cycles: {'; '.join(waiting[:3])}")
 
 
-def shadow_of(env, lines):
+def shadow_of(env, lines, user=0):
     """A model in exact mode holding lines as installed one at a time by fill_set."""
     shadow = env.build.make_model()
     for line in lines:
-        shadow.serial_write(line, bytes(LINE_BYTES), FULL_STRB, 0)
+        shadow.serial_write(line, bytes(LINE_BYTES), FULL_STRB, user)
     return shadow
+
+
+class Signatures:
+    """Hands out signatures whose predictor counters no earlier request has trained.
+
+    A fresh shadow model starts with every counter at zero, so its insertion RRPV and
+    victims match the slice's only for a signature that nothing before has used.
+    """
+
+    def __init__(self, first=0x100):
+        self.next = first
+
+    def take(self, part=0):
+        signature = self.next
+        self.next += 1
+        return user_bits(part=part, signature=signature)
 
 
 def distance(env, first, second, wanted, what):
@@ -105,21 +121,23 @@ async def test_dr1_evicted_line_read(dut):
     env = Env(dut)
     await env.start()
     sets = Sets(env)
+    signatures = Signatures()
 
     # A slow write response keeps the evicted line in the WBB until the read is done.
     env.mem.write_latency = 200
     for gap in (1, 2, 3):
         set_index = sets.take()
-        lines = await fill_set(env, set_index)
+        user = signatures.take()
+        lines = await fill_set(env, set_index, user=user)
         victim = lines[0]
         newcomer = env.build.line_of(set_index, 0x100)
         env.preload(newcomer, random_line_data(env.rng))
-        expected = shadow_of(env, lines).serial_read(newcomer, 0).victim
+        expected = shadow_of(env, lines, user).serial_read(newcomer, user).victim
         writes = len(env.mem.write_log)
         reads = len(env.mem.read_log)
         miss, victim_read = await place(env, [
-            (0, lambda: env.up.read(newcomer, ident=1)),
-            (gap, lambda: env.up.read(victim, ident=2)),
+            (0, lambda: env.up.read(newcomer, ident=1, user=user)),
+            (gap, lambda: env.up.read(victim, ident=2, user=user)),
         ])
         await settle(env)
         distance(env, miss, victim_read, gap, f"DR-1 read of evicted {victim:#x}")
@@ -132,23 +150,28 @@ async def test_dr1_evicted_line_read(dut):
         await read_back(env, lines + [newcomer])
     env.mem.write_latency = 6
 
-    # Two misses to one set back to back must take different ways.
+    # Two misses to one set back to back must take different ways. The first fill is still
+    # pending when the second miss chooses, so the shadow holds it to keep its way out of the
+    # candidates, as the slice does.
     for kind in ("read", "partial"):
         set_index = sets.take()
-        lines = await fill_set(env, set_index)
+        user = signatures.take()
+        lines = await fill_set(env, set_index, user=user)
         first = env.build.line_of(set_index, 0x200)
         second = env.build.line_of(set_index, 0x201)
         for line in (first, second):
             env.preload(line, random_line_data(env.rng))
-        shadow = shadow_of(env, lines)
+        shadow = shadow_of(env, lines, user)
+        shadow.hold_fill(first)
         if kind == "read":
-            victims = {shadow.serial_read(line, 0).victim for line in (first, second)}
-            steps = [(0, lambda: env.up.read(first, ident=1)), (1, lambda: env.up.read(second, ident=2))]
+            victims = {shadow.serial_read(line, user).victim for line in (first, second)}
+            steps = [(0, lambda: env.up.read(first, ident=1, user=user)),
+                     (1, lambda: env.up.read(second, ident=2, user=user))]
         else:
-            victims = {shadow.serial_write(line, bytes(LINE_BYTES), PARTIAL, 0).victim
+            victims = {shadow.serial_write(line, bytes(LINE_BYTES), PARTIAL, user).victim
                        for line in (first, second)}
-            steps = [(0, lambda: env.up.write(first, random_line_data(env.rng), PARTIAL, ident=1)),
-                     (1, lambda: env.up.write(second, random_line_data(env.rng), PARTIAL, ident=2))]
+            steps = [(0, lambda: env.up.write(first, random_line_data(env.rng), PARTIAL, ident=1, user=user)),
+                     (1, lambda: env.up.write(second, random_line_data(env.rng), PARTIAL, ident=2, user=user))]
         writes = len(env.mem.write_log)
         one, two = await place(env, steps)
         await settle(env)
