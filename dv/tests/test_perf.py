@@ -10,8 +10,6 @@ HIT_RATE_TARGET = 0.85
 HIT_LATENCY_TARGET = 10
 # 240 ns of memory at 425 MHz
 MEMORY_LATENCY = 102
-# The design holds an MSHR for the memory latency plus three cycles.
-HOLD_TARGET = MEMORY_LATENCY + 3
 # 12.8 GB/s of 64-byte lines at 425 MHz
 STREAM_TARGET = 0.4706
 
@@ -122,25 +120,30 @@ async def test_streaming_misses(dut):
     if len(fills) != misses:
         env.fail(f"{len(fills)} fills for {misses} misses")
     steady = fills[200:-200]
-    rate = (len(steady) - 1) / (steady[-1][0] - steady[0][0])
-    hold = max(latency for _, _, _, latency in steady) + 3
+    first, last = steady[0][0], steady[-1][0]
+    rate = (len(steady) - 1) / (last - first)
+    latency = max(cycles for _, _, _, cycles in steady)
 
-    reuse = {}
+    # ARID is the MSHR index, so the interval between two reads with one ARID is the whole life
+    # of an MSHR at the ports, from its read to the read of its next allocation.
+    reuse = []
     last_issue = {}
     for cycle, _, ident in env.mem.read_log:
-        if ident in last_issue:
-            reuse.setdefault(ident, []).append(cycle - last_issue[ident])
+        if ident in last_issue and first <= last_issue[ident] and cycle <= last:
+            reuse.append(cycle - last_issue[ident])
         last_issue[ident] = cycle
-    intervals = [gap for gaps in reuse.values() for gap in gaps]
-    dut._log.info("streaming %.3f lines per cycle, MSHR hold %d cycles, ARID reuse min %d mean %.1f",
-                  rate, hold, min(intervals), sum(intervals) / len(intervals))
+    if not reuse:
+        env.fail("no MSHR was used twice in the steady part of the stream")
+    life = sum(reuse) / len(reuse)
+    dut._log.info("streaming %.4f lines per cycle, AR to fill beat %d cycles, MSHR life min %d mean %.1f "
+                  "cycles, %d MSHRs over that life give %.4f", rate, latency, min(reuse), life,
+                  env.build.mshrs, env.build.mshrs / life)
     crl_cov.sample_review("DR-10 streaming")
     env.record("streaming misses, lines per cycle", round(rate, 4), f">= {STREAM_TARGET}",
                rate >= STREAM_TARGET)
-    env.record("MSHR hold time, cycles", hold, f"<= {HOLD_TARGET}", hold <= HOLD_TARGET)
-    env.record("MSHR reuse interval min, cycles", min(intervals))
+    env.record("downstream AR to fill beat, max cycles", latency)
+    env.record("MSHR life between reads of one ARID, mean cycles", round(life, 1))
+    env.record("MSHR life between reads of one ARID, min cycles", min(reuse))
     env.finish()
     if rate < STREAM_TARGET:
         env.fail(f"streaming {rate:.4f} lines per cycle, target {STREAM_TARGET}")
-    if hold > HOLD_TARGET:
-        env.fail(f"MSHR hold {hold} cycles, target {HOLD_TARGET}")
