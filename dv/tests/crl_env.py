@@ -64,13 +64,9 @@ class CheckError(AssertionError):
     pass
 
 
-# The slice does not hook the insertion predictor up yet (the specification lists it with the
-# features not yet implemented), so the model of every build inserts at RRPV 2 until it does.
-# The predictor's own tests ask for the predictor in the model and fail until then.
+# Clear these to model a release without the insertion predictor hooked up (every insertion at
+# RRPV 2) or without the maintenance registers mapped.
 PREDICTOR_IN_SLICE = True
-
-# Nor does it hold the maintenance engine yet, so the shared model keeps its registers unmapped.
-# The maintenance tests ask for a model with the engine and fail until the slice has it.
 MAINTENANCE_IN_SLICE = True
 
 
