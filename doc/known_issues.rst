@@ -18,8 +18,9 @@ Missed targets
      - reason
    * - Streaming misses with a 102-cycle memory (``test_perf.test_streaming_misses``, default and
        lean builds)
-     - 0.4393 lines per cycle against 0.4706 (12.8 GB/s at 425 MHz), with MSHRs held 105 cycles,
-       default build, ``make test``
+     - 0.4553 lines per cycle against 0.4706 (12.8 GB/s at 425 MHz), default and lean builds. An ARID, and
+       so its MSHR, is used again every 106 cycles on average, of which 102 pass between AR and
+       fill beat.
      - An MSHR is held for the memory latency plus four cycles (AR output register, R input
        register and two cycles from fill beat to hand-over), so 48 MSHRs give 48 / 106 lines per
        cycle at best, and the reuse of a freed MSHR costs a little more. Even three cycles would
@@ -42,8 +43,8 @@ Features not complete
      - state
    * - Maintenance operations
      - Not built: clean, invalidate and flush, their registers, and the review cases that depend on
-       them (DR-5, DR-11, DR-13, R-2, R-4). Every ``test_maint`` test of the default, lean and
-       small builds, ``test_reset.test_reset_during_maintenance`` and
+       them (DR-5, DR-11, DR-13, R-2, R-4, MR-1, MR-2, MR-5). Every ``test_maint`` test of the
+       default, lean and small builds, ``test_reset.test_reset_during_maintenance`` and
        ``test_review.test_tp2_write_hit_ahead_of_maintenance_clean`` fail, because the engine
        never completes a command. ``test_dr5_join_release_full_set`` needs the join partition
        as well.
@@ -95,6 +96,11 @@ Design weaknesses
   after the tag walk.
 - At the 256-set size, Verilator ``-Wall`` warns of unused upper bits of the bank RAM address in
   ``crl_bank``. ``make lint`` covers the two shipped builds, which are clean.
+- A line refilled into a way just as the way's previous fill frees is a new line of the set that the
+  walk may have to handle too, so a partition with a one-way WAY_MASK that streams misses into one
+  set can hold a flush of its partition for as long as the stream lasts.
+  ``test_maint.test_mr3_refilled_way_during_partition_flush`` (every build) requires completion
+  within the walk bound and is expected to fail until the walk stops following refilled ways.
 - The synthesis lint warns of reads past the end of arrays whose size is not a power of two (48
   MSHRs, the three-entry bank result queue). The index never reaches those values, which the
   unit assertions check in simulation.

@@ -1038,3 +1038,276 @@ async def test_invalidate_keeps_wbb_entries(dut):
     await read_all(env, blockers + full + newcomers)
     await check_counters(env, (1,))
     env.finish()
+
+
+# Clean, refill and eviction of one way with write-backs held
+async def stall_write_backs(env, set_index, user, first_tag):
+    """Evict a dirty line with AW stalled, so its entry holds the channel and later ones wait unsent."""
+    full = await fill_serial(env, set_index, 16, user, first_tag)
+    newcomer = fresh_lines(env, set_index, 1, first_tag + 0x40)[0]
+    outcome = env.model.serial_read(newcomer, user)
+    if outcome.victim != full[0]:
+        env.fail(f"model victim {outcome.victim:#x}, the case needs {full[0]:#x}")
+    env.sb.use_model = False
+    env.mem.aw.pause = True
+    request = env.up.read(newcomer, ident=1, user=user)
+    request.expect_data = bytes(outcome.data)
+    await env.wait_request(request)
+    for _ in range(200):
+        await RisingEdge(env.clock)
+        if env.dut.m_axi_awvalid.value == 1 and int(env.dut.m_axi_awaddr.value) == full[0]:
+            return
+    env.fail(f"write-back of {full[0]:#x} not presented on AW within 200 cycles")
+
+
+async def mr1_round(env, scope, set_index, visit_wait):
+    owner = user_bits(part=0, core=0)
+    other = user_bits(part=2, core=2)
+    way = 3
+    await reg_write(env, PART_CONFIG + PART_STRIDE * 2, 1 << way)
+
+    # L dirty in way 3, three clean lines of partition 0 below it
+    await fill_serial(env, set_index, way, owner, 0x1600, dirty=False)
+    line = (await fill_serial(env, set_index, 1, owner, 0x1610))[0]
+    if env.model.line_state(line)["way"] != way:
+        env.fail(f"model placed {line:#x} in way {env.model.line_state(line)['way']}, the case needs {way}")
+    await stall_write_backs(env, set_index + 1, user_bits(part=1, core=1), 0x1700)
+    writes = len(env.mem.write_log)
+
+    # Clean while the entry for L must wait unsent
+    run = await start_command(env, OP_CLEAN, scope, set_index=set_index, way=way, part=0)
+    cleaned = [data for written, data, _ in run.outcome.mem_writes if written == line]
+    if len(cleaned) != 1 or env.model.line_state(line)["dirty"]:
+        env.fail(f"model: the {run.name} does not write {line:#x} back and leave it clean")
+    await ClockCycles(env.clock, visit_wait)
+
+    # Partial write hit, then partition 2 evicts L from its only way
+    data = random_line_data(env.rng)
+    outcome = env.model.serial_write(line, data, PARTIAL, owner)
+    if outcome.kind != "hit":
+        env.fail(f"model: the partial write of {line:#x} is a {outcome.kind}, the case needs a hit")
+    write = env.up.write(line, data, PARTIAL, ident=2, user=owner)
+    await env.wait_request(write)
+    newcomer = fresh_lines(env, set_index, 1, 0x1680)[0]
+    outcome = env.model.serial_read(newcomer, other)
+    evicted = [data for written, data, _ in outcome.mem_writes if written == line]
+    if outcome.victim != line or len(evicted) != 1:
+        env.fail(f"model: the miss of {newcomer:#x} by partition 2 does not evict dirty {line:#x}")
+    miss = env.up.read(newcomer, ident=3, user=other)
+    miss.expect_data = bytes(outcome.data)
+    await env.wait_request(miss)
+
+    # Read of L from the unsent entries
+    latest = env.model.image(line)
+    check = env.up.read(line, ident=4, user=owner)
+    check.expect_data = latest
+    await env.wait_request(check)
+
+    env.mem.aw.pause = False
+    await wait_done(env, run, walk_limit(env, 2))
+    await env.quiesce()
+    history = [data for _, written, data, _ in env.mem.write_log[writes:] if written == line]
+    if history != cleaned + evicted:
+        env.fail(f"{run.name}: memory saw {len(history)} writes of {line:#x}, expected the cleaned line "
+                 f"and then the evicted one with the partial write")
+    for address in sorted(set(env.mem.lines) | set(env.model.memory)):
+        if env.mem.data(address) != env.model.memory.get(address, bytes(LINE_BYTES)):
+            env.fail(f"{run.name}: memory of {address:#x} differs from the model")
+    env.sb.use_model = True
+    await reg_write(env, PART_CONFIG + PART_STRIDE * 2, 0xFFFF)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_mr1_clean_then_eviction_of_one_way(dut):
+    env = maint_env(dut)
+    await env.start()
+
+    # No walk rate is specified. We give the line command 200 cycles and the partition command 16
+    # cycles a set up to its set to visit L, before the write that must follow the visit.
+    await mr1_round(env, SCOPE_LINE, 40, 200)
+    set_index = 6
+    await mr1_round(env, SCOPE_PARTITION, set_index, WALK_CYCLES_PER_SET * (set_index + 1) + 200)
+    env.finish()
+
+
+# Walk against a steady stream of reads
+async def steady_reads(env, lines, user, stop, outstanding=8, ident_base=4):
+    """Back-to-back reads cycling through lines until stop is set."""
+    count = 0
+    while not stop["now"]:
+        while env.sb.outstanding() + len(env.up.sent_reads) >= outstanding:
+            await RisingEdge(env.clock)
+        env.up.read(lines[count % len(lines)], ident=ident_base + count % 4, user=user)
+        count += 1
+        await RisingEdge(env.clock)
+    await env.drain()
+    return count
+
+
+async def walk_beside_stream(env, op, scope, stream, stream_user, part=0, limit=None):
+    """Start a command under a read stream, wait for DONE within limit and stop the stream.
+
+    Every line the stream and the command meet must be in the command's scope.
+    """
+    view = take_over(env, None, write_backs=True)
+    stop = {"now": False}
+    reads = cocotb.start_soon(steady_reads(env, stream, stream_user, stop))
+    await ClockCycles(env.clock, 40)
+    view.start(Command(op, scope, part=part), lambda line: True)
+    run = await start_command(env, op, scope, part=part)
+    await wait_done(env, run, limit or walk_limit(env, 64))
+    view.complete()
+    stop["now"] = True
+    count = await reads
+    await env.quiesce()
+    if env.sb.checked < count:
+        env.fail(f"{run.name}: only {env.sb.checked} of {count} stream reads were checked")
+    return run
+
+
+async def mr2_case(env, op, scope, misses):
+    """Dirty lines of partition 1 in a target set and elsewhere, read by a steady stream into the set."""
+    user = user_bits(part=1, core=1)
+    target = env.build.sets // 3
+    resident = await fill_serial(env, target, 12, user, 0x1800)
+    elsewhere = []
+    for set_index in spread_sets(env, 8, first=5):
+        elsewhere += await fill_serial(env, set_index, 2, user, 0x1900)
+    stream = fresh_lines(env, target, 48, 0x1A00) if misses else resident
+    images = {line: env.model.image(line) for line in resident + elsewhere + stream}
+
+    # Reads only, so every line keeps one value and memory must end with it.
+    run = await walk_beside_stream(env, op, scope, stream, user, part=1)
+    for line, image in images.items():
+        if env.mem.data(line) != image:
+            env.fail(f"{run.name}: memory of {line:#x} is not its last written value, "
+                     f"{first_difference(image, env.mem.data(line))}")
+    await read_all_racing(env, list(images))
+    env.finish()
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_mr2_slice_flush_beside_hits(dut):
+    env = maint_env(dut, latency=30)
+    await env.start()
+    await mr2_case(env, OP_FLUSH, SCOPE_SLICE, misses=False)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_mr2_partition_clean_beside_hits(dut):
+    env = maint_env(dut, latency=30)
+    await env.start()
+    await mr2_case(env, OP_CLEAN, SCOPE_PARTITION, misses=False)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_mr2_partition_flush_beside_misses(dut):
+    env = maint_env(dut, latency=30)
+    await env.start()
+    await mr2_case(env, OP_FLUSH, SCOPE_PARTITION, misses=True)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_mr2_slice_clean_beside_misses(dut):
+    env = maint_env(dut, latency=30)
+    await env.start()
+    await mr2_case(env, OP_CLEAN, SCOPE_SLICE, misses=True)
+
+
+# Lookups in other sets while the walk writes the tags
+async def mr5_case(env, op, scope, writes):
+    """Partition 1 lines in scope, partition 2 hits and misses in other sets, checked by the data view."""
+    owner = user_bits(part=1, core=1)
+    walked = []
+    for set_index in spread_sets(env, 16, first=2):
+        walked += await fill_serial(env, set_index, 4, owner, 0x1C00)
+    hits = []
+    misses = []
+    for set_index in spread_sets(env, 16, first=9):
+        hits += await fill_serial(env, set_index, 6, user_bits(part=2, core=2), 0x1D00, dirty=False)
+        misses += fresh_lines(env, set_index, 6, 0x1E00)
+
+    # No set fills up, so nothing is evicted and the model's exact walk stays right for the lines
+    # of partition 1, while the data view follows the racing traffic of partition 2.
+    env.sb.use_model = True
+    stop = {"now": False}
+    actors = [(2, hits + misses, writes)]
+    traffic = cocotb.start_soon(racing_traffic(env, env.rng, actors, stop, outstanding=16))
+    await ClockCycles(env.clock, 40)
+    run = await start_command(env, op, scope, part=1)
+    await wait_done(env, run, walk_limit(env, len(walked)))
+    stop["now"] = True
+    await traffic
+    await env.quiesce()
+    for line in walked:
+        if env.mem.data(line) != env.model.memory[line]:
+            env.fail(f"{run.name}: memory of {line:#x} differs from the model, "
+                     f"{first_difference(env.model.memory[line], env.mem.data(line))}")
+    await read_all(env, walked)
+    env.sb.use_model = True
+    await read_all_racing(env, hits + misses)
+    env.finish()
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_mr5_partition_flush_beside_lookups(dut):
+    env = maint_env(dut, latency=30)
+    await env.start()
+    await mr5_case(env, OP_FLUSH, SCOPE_PARTITION, writes=True)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_mr5_partition_invalidate_beside_lookups(dut):
+    env = maint_env(dut, latency=30)
+    await env.start()
+    await mr5_case(env, OP_INVALIDATE, SCOPE_PARTITION, writes=True)
+
+
+# Known weakness: a way refilled as its fill frees
+async def refill_stream(env, set_index, first_tag, user, delay, stop):
+    """Read misses to new lines of the set, each sent delay cycles after the previous fill beat is taken."""
+    sent = 0
+    while not stop["now"]:
+        line = fresh_lines(env, set_index, 1, first_tag + sent)[0]
+        fills = len(env.mem.fill_log)
+        env.up.read(line, ident=sent % 4, user=user)
+        sent += 1
+        while len(env.mem.fill_log) == fills:
+            await RisingEdge(env.clock)
+        await FallingEdge(env.clock)
+        if delay:
+            await ClockCycles(env.clock, delay, rising=False)
+    await env.drain()
+    return sent
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_mr3_refilled_way_during_partition_flush(dut):
+    env = maint_env(dut, latency=30)
+    await env.start()
+    user = user_bits(part=1, core=1)
+    way = 5
+    target = env.build.sets // 4
+    dirty = []
+    for set_index in spread_sets(env, 8, first=1):
+        dirty += await fill_serial(env, set_index, 2, user, 0x2000)
+    await reg_write(env, PART_CONFIG + PART_STRIDE * 1, 1 << way)
+    env.sb.use_model = True
+
+    # The stream keeps way 5 of the target set busy from before the start until DONE or the bound.
+    for delay in (0, 1, 2):
+        stop = {"now": False}
+        reads = cocotb.start_soon(refill_stream(env, target, 0x10000 * (delay + 1), user, delay, stop))
+        await ClockCycles(env.clock, 200)
+        run = await start_command(env, OP_FLUSH, SCOPE_PARTITION, part=1)
+        await wait_done(env, run, walk_limit(env, len(dirty)))
+        stop["now"] = True
+        sent = await reads
+        await env.quiesce()
+        if sent < 2:
+            env.fail(f"{run.name}: the stream sent {sent} misses, the case needs a refill")
+        for line in dirty:
+            if env.mem.data(line) != env.model.memory[line]:
+                env.fail(f"{run.name}: memory of {line:#x} differs from the model")
+        dirty = []
+    env.finish()
