@@ -167,6 +167,17 @@ module crl_llc_slice
   logic                               fill_error_valid;
   line_addr_t                         fill_error_line;
 
+  // Maintenance engine and tag pipeline
+  logic                               maint_valid;
+  maint_op_t                          maint_op;
+  logic                               maint_keep_wbb;
+  // verilator lint_off UNUSEDSIGNAL
+  // The maintenance engine is not in this tree yet
+  logic                               maint_grant;
+  logic                               maint_done_valid;
+  way_mask_t                          maint_remaining;
+  // verilator lint_on UNUSEDSIGNAL
+
   // Data banks
   logic                               bank_req_valid;
   bank_req_t                          bank_req;
@@ -304,6 +315,12 @@ module crl_llc_slice
       .o_inval_ready         (inval_ready),
       .o_inval_done_valid    (inval_done_valid),
       .o_inval_done_slot     (inval_done_slot),
+      .i_maint_valid         (maint_valid),
+      .i_maint_op            (maint_op),
+      .o_maint_grant         (maint_grant),
+      .o_maint_done_valid    (maint_done_valid),
+      .o_maint_remaining     (maint_remaining),
+      .i_maint_keep_wbb      (maint_keep_wbb),
       .o_bank_req_valid      (bank_req_valid),
       .o_bank_req            (bank_req),
       .i_bank_space          (bank_space),
@@ -498,21 +515,26 @@ module crl_llc_slice
       .o_status        (feedback_status)
   );
 
+  // No maintenance op is sent until the engine is placed
+  assign maint_valid    = 1'b0;
+  assign maint_op       = '0;
+  assign maint_keep_wbb = 1'b0;
+
   // Fixed downstream attributes: single-beat, full-line, normal non-cacheable bufferable
-  assign o_m_awlen   = '0;
-  assign o_m_awsize  = 3'd6;
-  assign o_m_awburst = 2'b01;
-  assign o_m_awlock  = 1'b0;
-  assign o_m_awcache = 4'b0011;
-  assign o_m_awprot  = 3'b000;
-  assign o_m_awqos   = 4'd0;
-  assign o_m_wlast   = 1'b1;
-  assign o_m_arlen   = '0;
-  assign o_m_arsize  = 3'd6;
-  assign o_m_arburst = 2'b01;
-  assign o_m_arlock  = 1'b0;
-  assign o_m_arcache = 4'b0011;
-  assign o_m_arprot  = 3'b000;
-  assign o_m_arqos   = 4'd0;
+  assign o_m_awlen      = '0;
+  assign o_m_awsize     = 3'd6;
+  assign o_m_awburst    = 2'b01;
+  assign o_m_awlock     = 1'b0;
+  assign o_m_awcache    = 4'b0011;
+  assign o_m_awprot     = 3'b000;
+  assign o_m_awqos      = 4'd0;
+  assign o_m_wlast      = 1'b1;
+  assign o_m_arlen      = '0;
+  assign o_m_arsize     = 3'd6;
+  assign o_m_arburst    = 2'b01;
+  assign o_m_arlock     = 1'b0;
+  assign o_m_arcache    = 4'b0011;
+  assign o_m_arprot     = 3'b000;
+  assign o_m_arqos      = 4'd0;
 
 endmodule

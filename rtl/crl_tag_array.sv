@@ -21,7 +21,7 @@ module crl_tag_array
 
     // Write from the write register
     input logic                        i_tag_write_en,
-    input way_t                        i_tag_write_way,
+    input way_mask_t                   i_tag_write_ways,
     input logic       [TAG_WORD_W-1:0] i_tag_write_word,
     input logic                        i_state_write_en,
     input set_state_t                  i_state_write_word,
@@ -57,7 +57,7 @@ module crl_tag_array
     logic [     SET_W-1:0] ram_addr;
     logic [TAG_WORD_W-1:0] ram_wdata;
 
-    assign write_this = i_tag_write_en && (i_tag_write_way == way_t'(way));
+    assign write_this = i_tag_write_en && i_tag_write_ways[way];
     assign ram_we = !init_done_r || write_this;
     assign ram_en = ram_we || i_read_en;
     assign ram_addr = !init_done_r ? init_set_r : (write_this ? i_write_set : i_read_set);

@@ -32,8 +32,10 @@ module crl_tag_choice
     input logic             i_distant,
 
     output tag_choice_t             o_choice,
+    output way_mask_t               o_valid_ways,
     output way_mask_t               o_hits,
     output part_t                   o_owners       [WAYS],
+    output logic        [TAG_W-1:0] o_tags         [WAYS],
     output way_mask_t               o_candidates,
     output logic        [PARTS-1:0] o_alloc_one_hot,
     output logic        [PARTS-1:0] o_guard_parts
@@ -78,6 +80,7 @@ module crl_tag_choice
       .o_valid_ways      (valid_ways),
       .o_hits            (o_hits),
       .o_owners          (owners),
+      .o_tags            (o_tags),
       .o_hit_way         (o_choice.hit_way),
       .o_hit_reuse       (o_choice.hit_reuse),
       .o_hit_prefetched  (o_choice.hit_prefetched),
@@ -93,6 +96,7 @@ module crl_tag_choice
   );
 
   assign o_owners = owners;
+  assign o_valid_ways = valid_ways;
   assign o_choice.hit = (o_hits != '0);
   assign o_choice.victim_line = line_addr_t'({victim_tag, i_op.line[SET_W-1:0]});
 

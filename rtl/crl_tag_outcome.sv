@@ -13,6 +13,7 @@ module crl_tag_outcome
     input issue_op_t i_op,
     input set_t      i_set,
     input logic      i_stale,
+    input logic      i_keep_wbb,
 
     // Changes since T2 that an allocation can't take
     input logic i_state_ahead,
@@ -237,6 +238,12 @@ module crl_tag_outcome
           finish     = 1'b1;
           wbb_action = WBB_MERGE;
         end
+      end else if (i_keep_wbb && !wbb_sent && i_choice.allowed_any) begin
+        // A clean or flush runs, so the entry is not cancelled, and the write allocates once
+        // it has been sent
+        replay     = 1'b1;
+        wait_kind  = WAIT_WBB_IDX;
+        wait_index = WAIT_INDEX_W'(i_wbb_index);
       end else begin
         try_allocate    = 1'b1;
         overtake_cancel = !wbb_sent;

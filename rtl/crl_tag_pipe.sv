@@ -1,5 +1,5 @@
-// Tag pipeline of the slice. One op per cycle enters T0 (an internal invalidate first, then
-// ingress) and reads the tag, state and predictor arrays. T2 compares the line against the
+// Tag pipeline of the slice. One op per cycle enters T0 (an internal invalidate first, then a
+// maintenance op, then ingress) and reads the tag, state and predictor arrays. T2 compares the line against the
 // ways and the MSHR, fill slot and WBB status and chooses the victim, and T3 checks that
 // choice against the op directly ahead and decides, which is the only place anything changes.
 // Tag and state writes land from the T4 register, where T0, T1 and T2 take them for their set.
@@ -53,6 +53,14 @@ module crl_tag_pipe
     output logic                        o_inval_done_valid,
     output fill_idx_t                   o_inval_done_slot,
 
+    // Maintenance engine
+    input  logic      i_maint_valid,       // op waiting; held until granted
+    input  maint_op_t i_maint_op,
+    output logic      o_maint_grant,       // the op enters T0 in this cycle
+    output logic      o_maint_done_valid,  // a maintenance op left T3 in this cycle
+    output way_mask_t o_maint_remaining,   // ways of that op still to handle; zero ends the set
+    input  logic      i_maint_keep_wbb,    // a clean or flush runs: no overtake cancels a WBB entry
+
     // Data banks
     output logic                  o_bank_req_valid,
     output bank_req_t             o_bank_req,
@@ -102,6 +110,8 @@ module crl_tag_pipe
   // T0
   logic                             t0_valid;
   logic                             t0_internal;
+  logic                             t0_maint;
+  logic                             maint_wait_r;
   issue_op_t                        t0_op;
   pipe_set_t                        t0_set;
   logic                             inval_wait_r;
@@ -109,19 +119,25 @@ module crl_tag_pipe
   // T1
   logic                             t1_valid_r;
   logic                             t1_internal_r;
+  logic                             t1_maint_r;
+  maint_op_t                        t1_maint_op_r;
   issue_op_t                        t1_op_r;
   way_t                             t1_inval_way_r;
   fill_idx_t                        t1_inval_slot_r;
   logic                             t1_forwarded_r;
   set_state_t                       t1_state_r;
   pipe_set_t                        t1_set;
-  tag_word_t                        ram_tag_words        [ WAYS];
+  tag_word_t                        ram_tag_words          [ WAYS];
   set_state_t                       ram_state;
   logic                             lookup_distant;
 
   // T2
   logic                             t2_valid_r;
   logic                             t2_internal_r;
+  logic                             t2_maint_r;
+  maint_op_t                        t2_maint_op_r;
+  way_mask_t                        t2_valid_ways;
+  pipe_tag_t                        t2_tags                [ WAYS];
   issue_op_t                        t2_op_r;
   way_t                             t2_inval_way_r;
   fill_idx_t                        t2_inval_slot_r;
@@ -129,12 +145,12 @@ module crl_tag_pipe
   logic                             t2_ahead_r;
   logic                             t2_distant_r;
   set_state_t                       t2_state_r;
-  tag_word_t                        t2_tag_words_r       [ WAYS];
+  tag_word_t                        t2_tag_words_r         [ WAYS];
   pipe_set_t                        t2_set;
   logic                             t2_stale;
   set_state_t                       t2_state;
   way_mask_t                        t2_hits;
-  part_t                            t2_owners            [ WAYS];
+  part_t                            t2_owners              [ WAYS];
   logic                             t2_mshr_match;
   logic            [     MSHRS-1:0] t2_mshr_matches;
   mshr_idx_t                        t2_mshr_index;
@@ -158,6 +174,7 @@ module crl_tag_pipe
   tag_choice_t                      t3_choice_r;
   logic                             t3_valid_r;
   logic                             t3_internal_r;
+  logic                             t3_maint_r;
   issue_op_t                        t3_op_r;
   way_t                             t3_inval_way_r;
   fill_idx_t                        t3_inval_slot_r;
@@ -207,7 +224,7 @@ module crl_tag_pipe
   part_t                            occ_inc_part;
   logic                             occ_dec;
   part_t                            occ_dec_part;
-  logic            [       WAY_W:0] dec_counts           [PARTS];
+  logic            [       WAY_W:0] dec_counts             [PARTS];
   logic                             count_hit;
   logic                             count_miss;
   logic                             count_eviction;
@@ -220,12 +237,34 @@ module crl_tag_pipe
   logic                             feedback_valid;
   feedback_event_t                  feedback;
 
+  // Maintenance in T3
+  logic                             maint_replay_event;
+  logic                             maint_wbb_cmd_valid;
+  wbb_cmd_t                         maint_wbb_cmd;
+  logic                             maint_bank_req_valid;
+  bank_req_t                        maint_bank_req;
+  logic                             maint_tag_write;
+  way_mask_t                        maint_tag_mask;
+  logic                             maint_state_write;
+  set_state_t                       maint_state_word;
+  logic            [       WAY_W:0] maint_dec_counts       [PARTS];
+  logic                             maint_writeback;
+  part_t                            maint_writeback_owner;
+
+  // Outcome commands, merged with the maintenance ones
+  logic                             outcome_replay_event;
+  logic                             outcome_wbb_cmd_valid;
+  wbb_cmd_t                         outcome_wbb_cmd;
+  logic                             outcome_bank_req_valid;
+  bank_req_t                        outcome_bank_req;
+
   // T4 write register
   tag_word_t                        new_tag_word;
+  way_mask_t                        t3_tag_mask;
+  way_mask_t                        t4_tag_mask_r;
   logic                             t4_tag_we_r;
   logic                             t4_state_we_r;
   pipe_set_t                        t4_set_r;
-  way_t                             t4_way_r;
   tag_word_t                        t4_tag_word_r;
   set_state_t                       t4_state_r;
 
@@ -242,7 +281,7 @@ module crl_tag_pipe
       .o_tag_words       (ram_tag_words),
       .o_state           (ram_state),
       .i_tag_write_en    (t4_tag_we_r),
-      .i_tag_write_way   (t4_way_r),
+      .i_tag_write_ways  (t4_tag_mask_r),
       .i_tag_write_word  (t4_tag_word_r),
       .i_state_write_en  (t4_state_we_r),
       .i_state_write_word(t4_state_r),
@@ -263,7 +302,7 @@ module crl_tag_pipe
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
         .o_init_done      (predictor_ready),
-        .i_lookup_valid   (t0_valid && !t0_internal),
+        .i_lookup_valid   (i_issue_valid),
         .i_lookup_index   (pred_index(alloc_part_of(t0_op, i_config, JOIN_EN), t0_op.signature)),
         .o_lookup_distant (predictor_distant),
         .i_train_valid    (train_valid && predictor_ready),
@@ -285,18 +324,23 @@ module crl_tag_pipe
   // T0: op selection and grant
   // A lookup that missed, or an internal op, may write a tag from T4 in the next cycle, when
   // the one-port tag RAMs cannot be read, so the T0 slot behind it is kept empty.
-  assign o_grant = init_done && !inval_wait_r && !t3_may_write_tag_r;
+  // A waiting internal or maintenance op holds the grant low for one cycle, so it gets the T0
+  // slot after next, and a maintenance op takes turns with ingress.
+  assign o_grant = init_done && !inval_wait_r && !maint_wait_r && !t3_may_write_tag_r;
 
-  // The internal op takes any T0 slot that ingress left empty and no tag write occupies
+  // Internal and maintenance ops take any T0 slot that ingress left empty and no tag write
+  // occupies
   assign t0_internal = i_inval_valid && init_done && !i_issue_valid && !t4_tag_we_r;
-  assign t0_valid = i_issue_valid || t0_internal;
+  assign t0_maint = i_maint_valid && init_done && !i_issue_valid && !t4_tag_we_r && !i_inval_valid;
+  assign t0_valid = i_issue_valid || t0_internal || t0_maint;
   assign o_inval_ready = t0_internal;
+  assign o_maint_grant = t0_maint;
 
   always_comb begin
     t0_op = i_issue_op;
     if (!i_issue_valid) begin
       t0_op = '0;
-      t0_op.line = i_inval.line;
+      t0_op.line = t0_internal ? i_inval.line : line_addr_t'(i_maint_op.set);
     end
   end
 
@@ -305,8 +349,10 @@ module crl_tag_pipe
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inval_wait_r <= 1'b0;
+      maint_wait_r <= 1'b0;
     end else begin
       inval_wait_r <= i_inval_valid && !t0_internal;
+      maint_wait_r <= i_maint_valid && !t0_maint && !maint_wait_r;
     end
   end
 
@@ -322,6 +368,8 @@ module crl_tag_pipe
   always_ff @(posedge i_clk) begin
     if (t0_valid) begin
       t1_internal_r   <= t0_internal;
+      t1_maint_r      <= t0_maint;
+      t1_maint_op_r   <= i_maint_op;
       t1_op_r         <= t0_op;
       t1_inval_way_r  <= i_inval.way;
       t1_inval_slot_r <= i_inval.slot;
@@ -344,6 +392,8 @@ module crl_tag_pipe
   always_ff @(posedge i_clk) begin
     if (t1_valid_r) begin
       t2_internal_r   <= t1_internal_r;
+      t2_maint_r      <= t1_maint_r;
+      t2_maint_op_r   <= t1_maint_op_r;
       t2_op_r         <= t1_op_r;
       t2_inval_way_r  <= t1_inval_way_r;
       t2_inval_slot_r <= t1_inval_slot_r;
@@ -396,7 +446,7 @@ module crl_tag_pipe
       .JOIN_EN     (JOIN_EN),
       .PREDICTOR_EN(PREDICTOR_EN)
   ) u_choice (
-      .i_valid        (t2_valid_r && !t2_internal_r),
+      .i_valid        (t2_valid_r && !t2_internal_r && !t2_maint_r),
       .i_config       (i_config),
       .i_op           (t2_op_r),
       .i_tag_words    (t2_tag_words_r),
@@ -406,8 +456,10 @@ module crl_tag_pipe
       .i_protected    (protected_part),
       .i_distant      (t2_distant_r),
       .o_choice       (t2_choice),
+      .o_valid_ways   (t2_valid_ways),
       .o_hits         (t2_hits),
       .o_owners       (t2_owners),
+      .o_tags         (t2_tags),
       .o_candidates   (t2_candidates),
       .o_alloc_one_hot(t2_alloc_one_hot),
       .o_guard_parts  (t2_guard_parts)
@@ -415,11 +467,12 @@ module crl_tag_pipe
 
   // A lookup that finds no way, MSHR or fill slot can allocate, so it reserves the T0 slot
   // after its T3
-  assign t2_may_write_tag = t2_internal_r || (!t2_stale && (t2_hits == '0) && !t2_mshr_match &&
-      !t2_fill_match && !(t2_op_r.kind == REQ_WRITE && t2_op_r.no_strobe));
+  assign t2_may_write_tag = t2_internal_r || (t2_maint_r && (t2_maint_op_r.kind != MAINT_CLEAN)) ||
+      (!t2_maint_r && !t2_stale && (t2_hits == '0) && !t2_mshr_match && !t2_fill_match &&
+       !(t2_op_r.kind == REQ_WRITE && t2_op_r.no_strobe));
 
   // Write data is read from the request table now and arrives in T3
-  assign o_wdata_rd_en = t2_valid_r && !t2_internal_r && (t2_op_r.kind == REQ_WRITE) &&
+  assign o_wdata_rd_en = t2_valid_r && !t2_internal_r && !t2_maint_r && (t2_op_r.kind == REQ_WRITE) &&
       !t2_op_r.no_strobe;
   assign o_wdata_rd_entry = t2_op_r.entry;
 
@@ -437,6 +490,7 @@ module crl_tag_pipe
   always_ff @(posedge i_clk) begin
     if (t2_valid_r) begin
       t3_internal_r      <= t2_internal_r;
+      t3_maint_r         <= t2_maint_r;
       t3_op_r            <= t2_op_r;
       t3_inval_way_r     <= t2_inval_way_r;
       t3_inval_slot_r    <= t2_inval_slot_r;
@@ -492,11 +546,12 @@ module crl_tag_pipe
 
   // T3: outcome and commands
   crl_tag_outcome u_outcome (
-      .i_valid               (t3_valid_r),
+      .i_valid               (t3_valid_r && !t3_maint_r),
       .i_internal            (t3_internal_r),
       .i_op                  (t3_op_r),
       .i_set                 (set_t'(t3_set)),
       .i_stale               (t3_stale),
+      .i_keep_wbb            (i_maint_keep_wbb),
       .i_state_ahead         (t3_state_ahead),
       .i_limits_moved        (t3_limits_moved),
       .i_limits_unsure       (t3_unsure_r),
@@ -528,15 +583,15 @@ module crl_tag_pipe
       .i_bank_space          (i_bank_space),
       .o_result_valid        (o_result_valid),
       .o_result              (o_result),
-      .o_replay_event        (o_replay_event),
+      .o_replay_event        (outcome_replay_event),
       .o_prefetch_ack_valid  (o_prefetch_ack_valid),
       .o_prefetch_ack_tracker(o_prefetch_ack_tracker),
       .o_mshr_cmd_valid      (o_mshr_cmd_valid),
       .o_mshr_cmd            (o_mshr_cmd),
-      .o_wbb_cmd_valid       (o_wbb_cmd_valid),
-      .o_wbb_cmd             (o_wbb_cmd),
-      .o_bank_req_valid      (o_bank_req_valid),
-      .o_bank_req            (o_bank_req),
+      .o_wbb_cmd_valid       (outcome_wbb_cmd_valid),
+      .o_wbb_cmd             (outcome_wbb_cmd),
+      .o_bank_req_valid      (outcome_bank_req_valid),
+      .o_bank_req            (outcome_bank_req),
       .o_inval_done_valid    (o_inval_done_valid),
       .o_inval_done_slot     (o_inval_done_slot),
       .o_tag_write           (tag_write),
@@ -562,22 +617,74 @@ module crl_tag_pipe
       .o_feedback            (feedback)
   );
 
+  // Maintenance
+  crl_tag_maint #(
+      .SETS(SETS)
+  ) u_maint (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_t2_valid       (t2_valid_r && t2_maint_r),
+      .i_t2_op          (t2_maint_op_r),
+      .i_valid_ways     (t2_valid_ways),
+      .i_owners         (t2_owners),
+      .i_tags           (t2_tags),
+      .i_t2_state       (t2_state),
+      .i_pending        (t2_mshr_pending | t2_fill_pending_ways),
+      .i_t3_valid       (t3_valid_r && t3_maint_r),
+      .i_stale          (t3_stale),
+      .i_state_ahead    (t3_state_ahead),
+      .i_t3_state       (t3_state),
+      .i_wbb_free_any   (i_wbb_free_any),
+      .i_wbb_free_index (i_wbb_free_index),
+      .i_wbb_part_ok    (i_wbb_part_ok),
+      .i_bank_space     (i_bank_space),
+      .o_done_valid     (o_maint_done_valid),
+      .o_remaining      (o_maint_remaining),
+      .o_replay_event   (maint_replay_event),
+      .o_wbb_cmd_valid  (maint_wbb_cmd_valid),
+      .o_wbb_cmd        (maint_wbb_cmd),
+      .o_bank_req_valid (maint_bank_req_valid),
+      .o_bank_req       (maint_bank_req),
+      .o_tag_write      (maint_tag_write),
+      .o_tag_mask       (maint_tag_mask),
+      .o_state_write    (maint_state_write),
+      .o_state_word     (maint_state_word),
+      .o_dec_counts     (maint_dec_counts),
+      .o_count_writeback(maint_writeback),
+      .o_writeback_owner(maint_writeback_owner)
+  );
+
+  // Commands of T3, from the outcome or from a maintenance op
+  assign o_replay_event = outcome_replay_event || maint_replay_event;
+  assign o_wbb_cmd_valid = outcome_wbb_cmd_valid || maint_wbb_cmd_valid;
+  assign o_wbb_cmd = t3_maint_r ? maint_wbb_cmd : outcome_wbb_cmd;
+  assign o_bank_req_valid = outcome_bank_req_valid || maint_bank_req_valid;
+  assign o_bank_req = t3_maint_r ? maint_bank_req : outcome_bank_req;
+
+  always_comb begin
+    t3_tag_mask = '0;
+    t3_tag_mask[tag_write_way] = 1'b1;
+    if (t3_maint_r) begin
+      t3_tag_mask = maint_tag_mask;
+    end
+  end
+
   // T4 write register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       t4_tag_we_r   <= 1'b0;
       t4_state_we_r <= 1'b0;
     end else begin
-      t4_tag_we_r   <= tag_write;
-      t4_state_we_r <= state_write;
+      t4_tag_we_r   <= tag_write || maint_tag_write;
+      t4_state_we_r <= state_write || maint_state_write;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (tag_write || state_write) begin
+    if (tag_write || state_write || maint_tag_write || maint_state_write) begin
       t4_set_r <= t3_set;
-      t4_way_r <= tag_write_way;
-      t4_state_r <= state_word;
+      t4_tag_mask_r <= t3_tag_mask;
+      t4_state_r <= t3_maint_r ? maint_state_word : state_word;
       t4_tag_word_r <= tag_write_valid ? new_tag_word : '0;
     end
   end
@@ -595,7 +702,8 @@ module crl_tag_pipe
   // Occupancy, limits and statistics
   always_comb begin
     for (int part = 0; part < PARTS; part++) begin
-      dec_counts[part] = (WAY_W + 1)'(occ_dec && (occ_dec_part == part_t'(part)));
+      dec_counts[part] = maint_dec_counts[part] +
+          (WAY_W + 1)'(occ_dec && (occ_dec_part == part_t'(part)));
     end
   end
 
@@ -620,9 +728,9 @@ module crl_tag_pipe
       .i_count_hit      (count_hit),
       .i_count_miss     (count_miss),
       .i_count_eviction (count_eviction),
-      .i_count_writeback(count_writeback),
+      .i_count_writeback(count_writeback || maint_writeback),
       .i_request_part   (t3_op_r.part),
-      .i_victim_owner   (victim_owner),
+      .i_victim_owner   (t3_maint_r ? maint_writeback_owner : victim_owner),
       .o_stat           (o_stat)
   );
 
@@ -680,7 +788,12 @@ module crl_tag_pipe
 
   a_internal_never_stale_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      t3_valid_r && t3_internal_r |-> !(t4_tag_we_r && t3_behind_r && (t4_way_r == t3_inval_way_r)));
+      t3_valid_r && t3_internal_r |-> !(t4_tag_we_r && t3_behind_r && t4_tag_mask_r[t3_inval_way_r]));
+
+  a_one_op_at_t0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_issue_valid, t0_internal, t0_maint}
+  ));
 
   a_grant_returns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_done |-> ##[0:16] o_grant);

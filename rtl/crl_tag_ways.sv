@@ -15,9 +15,10 @@ module crl_tag_ways
     input way_mask_t                   i_victim_one_hot,
 
     // Fields of every way
-    output way_mask_t o_valid_ways,
-    output way_mask_t o_hits,
-    output part_t     o_owners    [WAYS],
+    output way_mask_t             o_valid_ways,
+    output way_mask_t             o_hits,
+    output part_t                 o_owners    [WAYS],
+    output logic      [TAG_W-1:0] o_tags      [WAYS],
 
     // Hit way
     output way_t  o_hit_way,
@@ -51,6 +52,7 @@ module crl_tag_ways
     assign o_valid_ways[way] = i_tag_words[way][VALID_BIT];
     assign o_hits[way] = o_valid_ways[way] && (i_tag_words[way][TAG_W-1:0] == i_tag);
     assign o_owners[way] = i_tag_words[way][OWNER_LSB+:PART_W];
+    assign o_tags[way] = i_tag_words[way][TAG_W-1:0];
     assign cores[way] = i_tag_words[way][CORE_LSB+:CORE_W];
     assign prefetched[way] = i_tag_words[way][PREFETCHED_BIT];
     if (PREDICTOR_EN) begin : g_signature
@@ -89,7 +91,7 @@ module crl_tag_ways
         o_victim_reuse |= i_state[way].reuse;
         o_victim_owner |= o_owners[way];
         o_victim_signature |= signatures[way];
-        o_victim_tag |= i_tag_words[way][TAG_W-1:0];
+        o_victim_tag |= o_tags[way];
       end
     end
   end
