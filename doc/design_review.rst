@@ -3,7 +3,8 @@ Design review
 
 Before the RTL was written, the plan was given to reviewers who had no part in it, with only the
 requirements and the plan. They worked concrete cases through it and reported the faults they could
-show. A second reading of the plan added cases R-1 to R-4. Each row gives the failing case, its
+show. A second reading of the plan added cases R-1 to R-4, and the move of the victim choice to T2
+added TP-1 to TP-5. Each row gives the failing case, its
 severity, the fix now in the design (or the reason for none), and the test or run that covers it.
 Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs are ``make model``.
 
@@ -51,7 +52,8 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
        and never completes.
      - critical
      - One pass handles every clean line in scope and at most one dirty line, then repeats the set.
-     - not built yet (maintenance)
+     - ``test_dr5_slice_flush_full_set``, ``test_dr5_join_release_full_set``, failing until the
+       engine is built
    * - DR-6
      - Two allocations by one partition in back-to-back cycles both pass the maximum-occupancy check
        against the old count.
@@ -86,7 +88,8 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
      - major
      - A command starts after every earlier write left T3 and completes after the WBB entries
        present at the end of the walk drain.
-     - not built yet (maintenance)
+     - ``test_dr11_flush_with_victim_in_wbb``, ``test_dr11_flush_after_held_write``, failing until
+       the engine is built
    * - DR-12
      - After an error fill the MSHR frees before the way is invalidated, so a read hits old bytes or a
        full write is discarded.
@@ -98,7 +101,7 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
      - A maintenance command starts during the init walk.
      - minor
      - A start is refused while the init walk runs.
-     - not built yet (maintenance)
+     - ``test_dr13_start_during_init_walk``, failing until the engine is built
    * - DR-14
      - Clearing 16K predictor counters takes 16,384 cycles.
      - minor
@@ -116,7 +119,8 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
        after completion.
      - major
      - While a clean or flush runs, an overtake does not cancel any WBB entry.
-     - not built yet (maintenance); rule in the specification
+     - ``test_r2_overtake_during_clean``, ``test_r2_overtake_during_flush``, failing until the
+       engine is built
    * - R-3
      - All MSHRs busy. A write waits for MSHR 5 to finish, but the one wake of its release goes to a
        read waiting for any MSHR, and the write sleeps forever.
@@ -129,7 +133,7 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
      - major
      - At the first visit the in-scope ways of the set are recorded, and the engine moves on once
        each was handled or reallocated.
-     - not built yet (maintenance); rule in the specification
+     - ``test_r4_busy_set_does_not_hold_walk``, failing until the engine is built
    * - M-1
      - (message model) A full-line write overtakes a sent WBB entry and allocates the line. A later
        read finds the sent entry first and returns the old data.
@@ -151,35 +155,35 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
      - T3 checks the fill-slot mask again against the status of its own cycle.
      - ``test_pm3_replay_when_last_fill_frees``, pipeline model
    * - TP-1
-     - With the victim choice in T2, a write hit to way 7 of set S is in T3 while a miss to S is in T0,
-       two ops of other sets between. If only T2 took the T4 write, the miss would see way 7 clean and
-       drop it as a clean victim.
+     - A write hit to way 7 of a set is at T3 while a miss to the set is at T0, with two ops of
+       other sets between. If only T2 takes the T4 write, the miss sees way 7 clean and drops it.
      - critical
-     - T0, T1 and T2 all take the T4 tag and state write of their set.
-     - no top-level test yet
+     - T0, T1 and T2 each take the T4 tag and state write of their set.
+     - ``test_tp1_write_hit_then_same_set_miss``
    * - TP-2
-     - A partial write hit sets way 3 of S dirty in T3 while a maintenance clean of S is in T2. The
-       clean writes back its word with way 3 clean, and the write is later lost.
+     - A partial write hit sets way 3 dirty at T3 while a maintenance clean, an error-fill
+       invalidate or a hit of the set is in T2. The younger op writes back the state word with
+       way 3 clean, and the write is lost later.
      - critical
-     - The word of the op ahead replaces the word of a younger op that only writes it. An op that
-       would allocate replays instead.
-     - no top-level test yet
+     - The word of the op directly ahead replaces the word of a younger op that only writes it. An
+       op that would allocate, and every maintenance op, replays instead.
+     - ``test_tp2_write_hit_ahead_of_hit_and_error_invalidate``,
+       ``test_tp2_write_hit_ahead_of_maintenance_clean`` (fails until maintenance is built)
    * - TP-3
-     - A read matches fill slot f in T2, f frees in that cycle and wakes its waiters before the read
-       waits, so the read and every later request to its line hang.
+     - A read matches fill slot f, and f frees and wakes its waiters in the same cycle, before the
+       read waits. The read and every later request to its line hang.
      - critical
-     - A matched MSHR, fill slot or WBB entry that has freed since T2 sends the op round at once.
-     - ``test_pm3_replay_when_last_fill_frees`` (the pending-fill case); no test of the matched case
-       yet
+     - A lookup that matched a slot freed meanwhile replays.
+     - ``test_tp3_requests_around_fill_slot_release``
    * - TP-4
-     - An op in T2 picks an invalid way for partition p while an APB write lowers p's maximum to its
-       occupancy, so p exceeds its new maximum. A mask write slips through the same way.
+     - An op picks an invalid way while an APB write lowers its partition's maximum to the
+       occupancy, and allocates above the new maximum. A way mask write slips through the same way.
      - major
-     - A change of the allocation settings replays an allocation decided from the old ones.
-     - assertion ``a_allocation_below_maximum``; no top-level test yet
+     - A partition register write replays the op at T3.
+     - ``test_tp4_limit_and_mask_writes_around_allocation``
    * - TP-5
-     - An invalidate of one line of q in T3 brings q to its minimum while an op of another set in T2
-       picks a line of q, so q drops below its minimum.
+     - An invalidate brings partition q to its minimum while an op of another set picks a line of
+       q, so q drops below its minimum.
      - major
-     - Every occupancy change in T3 can tighten a limit flag, which replays the allocation behind it.
-     - assertion ``a_eviction_above_minimum``; no top-level test yet
+     - An occupancy change onto a minimum or maximum replays the op behind it.
+     - ``test_tp5_invalidate_ahead_of_allocation_at_minimum``

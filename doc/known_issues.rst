@@ -18,7 +18,8 @@ Missed targets
      - reason
    * - Streaming misses with a 102-cycle memory (``test_perf.test_streaming_misses``, default and
        lean builds)
-     - 0.439 lines per cycle against 0.47 (12.8 GB/s), with MSHRs held 105 cycles, ``make test``
+     - 0.4393 lines per cycle against 0.4706 (12.8 GB/s at 425 MHz), with MSHRs held 105 cycles,
+       default build, ``make test``
      - An MSHR is held for the memory latency plus four cycles (AR output register, R input
        register and two cycles from fill beat to hand-over), so 48 MSHRs give 48 / 106 lines per
        cycle at best, and the reuse of a freed MSHR costs a little more. Even three cycles would
@@ -41,7 +42,14 @@ Features not complete
      - state
    * - Maintenance operations
      - Not built: clean, invalidate and flush, their registers, and the review cases that depend on
-       them (DR-5, DR-11, DR-13, R-2, R-4).
+       them (DR-5, DR-11, DR-13, R-2, R-4). Every ``test_maint`` test of the default, lean and
+       small builds, ``test_reset.test_reset_during_maintenance`` and
+       ``test_review.test_tp2_write_hit_ahead_of_maintenance_clean`` fail, because the engine
+       never completes a command. ``test_dr5_join_release_full_set`` needs the join partition
+       as well.
+   * - Replay count
+     - PIPE_REPLAYS (0x02C) is mapped, but the tag pipeline does not report its replays yet, so the
+       count stays zero and ``test_review.test_pipe_replays_counted`` (every build) fails.
    * - Layout (``make pnr``)
      - Not built, so there is no routed netlist, hold timing, equivalence check or gate-level run.
 
@@ -64,14 +72,14 @@ Verification gaps
 - The isolation target is measured on the 256-set build (``make isolation``), because four slice
   capacities at full size take over half an hour in the simulator. Its MSHR wait is taken from the
   upstream AR to the downstream AR, an upper bound on the specified wait.
-- The testbench still builds its reference model with the predictor inactive
-  (``PREDICTOR_IN_SLICE`` in ``dv/tests/crl_env.py``), so on the default build the exact serialized
-  checks, ``test_serial`` among them, differ from the slice as soon as a line goes in at RRPV 3. With
-  the model's predictor active, ``test_dr1_evicted_line_read``, ``test_pm1_read_after_sent_overtake``,
-  ``test_stash_hit_keeps_owner`` and ``test_random_partition_invariants`` still fail on the default
-  build, because their expected victims assume insertion at RRPV 2, and all four pass on the lean
-  build. ``test_random_join_invariant`` fails because partition 1's request pool uses the same lines
-  as the join builds' pool.
+- Victims are exact only under serialized traffic, so the TP-1 test counts its case as reached
+  when the written line left the cache and checks the data. On the landed RTL the miss one cycle
+  behind the write hit takes another way, and the case is reached at distances 2 to 4.
+- The TP-4 and TP-5 races are free at the ports. A request accepted around a setting write may see
+  either setting, and an allocation that races an invalidate may be ordered before it, which leaves
+  the same counts as the faulty order. The tests therefore check exact outcomes only for requests
+  accepted after the write's access phase, or after a read has shown the partition on its minimum,
+  and otherwise only that each outcome fits one of the two orders.
 - The protocol models leave out error fills, maintenance, partitions beyond a requester with no
   allocatable way, replacement, and more than one set or bank.
 

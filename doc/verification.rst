@@ -225,6 +225,48 @@ target, the error write-through data and the AR order are not checked, and the t
 banks and WBB around these units are not part of any proof. Progress of a fill slot after
 hand-over depends on the ready inputs and is not bounded.
 
+Tag pipeline hazard tests
+-------------------------
+
+The victim choice sits at T2, so every younger op of a set must take the T4 write of the op ahead
+and T3 must replay the op directly behind when the change came too late. These top-level tests
+place requests on exact cycles and check data against the model, memory after the set has been
+forced out by sixteen held misses, and the partition limits. Where the specification leaves the
+order of a race free, they check only that each outcome fits one of the legal orders.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Test
+     - Reaches
+   * - ``test_review.test_tp1_write_hit_then_same_set_miss``
+     - A full or partial write hit to way 7, then a miss of a partition that may only take ways 7
+       to 15, 1 to 4 cycles later with hits of another set between
+   * - ``test_review.test_tp2_write_hit_ahead_of_hit_and_error_invalidate``
+     - A partial write hit to way 3, then a hit of the set, or the invalidate of a failed fill of
+       the set in each cycle around its fill beat
+   * - ``test_review.test_tp2_write_hit_ahead_of_maintenance_clean``
+     - A partial write hit to a dirty line in each cycle around a line clean of it
+   * - ``test_review.test_tp3_requests_around_fill_slot_release``
+     - A read and a partial write of a missing line in consecutive cycles, swept from 4 cycles
+       before to 18 cycles after its fill beat, with a fixed memory latency
+   * - ``test_review.test_tp4_limit_and_mask_writes_around_allocation``
+     - MAX_LINES lowered to the occupancy, or WAY_MASK moved, in each cycle around six write misses
+   * - ``test_review.test_tp5_invalidate_ahead_of_allocation_at_minimum``
+     - An allocation that may only evict a line of a partition one above its minimum, swept around
+       the invalidate of that partition's failed fill
+   * - ``test_review.test_pipe_replays_counted``
+     - PIPE_REPLAYS at zero after serialized traffic, counting four back-to-back misses to one set,
+       and cleared by COUNTER_CLEAR
+   * - ``test_random.test_random_pipeline_hazards``
+     - Bursts of two to five ops to one set, partitions at their maximum and minimum, and setting
+       writes under traffic, with the occupancy limits polled throughout
+   * - ``test_random.test_random_pipeline_hazards_with_join``
+     - The same with join builds, checking that the join partition never loses a line
+   * - ``test_coverage_regs.test_version_and_replay_count``
+     - VERSION and PIPE_REPLAYS, and the unmapped words around them
+
 Coverage
 --------
 
@@ -408,3 +450,87 @@ saturates only when more than 15 frees are owed to waiters at once, and the wake
 read queue (``crl_wbb.sv``) needs that queue full. The misses in ``crl_feedback.sv``,
 ``crl_pkg.sv`` and two new ``default`` arms of ``crl_regs.sv`` belong to the units that were being
 brought up.
+
+Maintenance and reset
+---------------------
+
+The maintenance tests (``dv/tests/test_maint.py``) run on the default, lean and small builds, and
+take their expected values from the maintenance part of the reference model
+(``dv/model/crl_maint_model.py``). The model holds MAINT_CMD, MAINT_TARGET and MAINT_STATUS with
+their access rules, refuses a start while its init walk flag is set or a command is busy, and
+applies a command's walk to its tags when the command starts. It stays busy until the test has seen
+DONE on the slice.
+
+With traffic stopped the model knows every line, so a test checks the exact lines and data written
+back, the partition counters, and, through serial reads afterwards, which lines hit and which go to
+memory. The lines are installed by requests sent together, with few enough lines a set that none
+is evicted, so the model's outcome does not depend on their order. Only the line commands use sets
+installed one request at a time, because there the way matters.
+
+Under traffic the model follows data only. A racing image keeps, for every line, the values that a
+read may return. Clean and flush never lose data, so each line keeps one value, and memory must
+afterwards hold the value the line had at the start or a later one. While an invalidate runs, a line
+in its scope has two sets of values, because the order of a request against the visit of its set is
+free. One holds the values for a visit still to come, and the other the values for a visit already
+made, which start from what memory can hold and take every later write. Once DONE has been seen only
+the second set remains. The invalidate tests keep every set below 16 lines, so nothing is evicted
+and memory holds only what it held before the command. Lines in scope that no request
+touched must then be gone from the cache (or kept, for a clean), and lines out of scope must stay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Checks
+   * - ``test_maint_registers``
+     - Reset values, MAINT_TARGET under byte strobes, OP 0 and a cleared lane 0 ignored, SCOPE 3
+       refused, W1C of DONE and REFUSED, BUSY read only, a start while busy refused, IRQ_ENABLE bit 2
+       and ``o_irq``
+   * - ``test_flush_idle``, ``test_clean_idle``, ``test_invalidate_idle``
+     - Line, partition (stash lines included) and slice scope on a quiet slice: memory writes,
+       counters, and hits and misses afterwards
+   * - ``test_flush_partition_under_traffic``, ``test_flush_slice_under_traffic``,
+       ``test_clean_partition_under_traffic``
+     - Memory and cache contents after a command with traffic in other partitions, or on half the
+       lines in scope
+   * - ``test_invalidate_partition_under_traffic``, ``test_invalidate_slice_under_traffic``
+     - Every read returns an allowed value while the invalidate races the traffic
+   * - ``test_dr5_slice_flush_full_set``, ``test_dr5_join_release_full_set``
+     - A set of 16 dirty lines flushed, and 13 dirty join lines of one set released, under traffic
+       and within a bounded time
+   * - ``test_dr11_flush_with_victim_in_wbb``, ``test_dr11_flush_after_held_write``
+     - DONE only after a victim with a slow B was written, and a write held behind a fill before the
+       command reaches memory
+   * - ``test_r2_overtake_during_clean``, ``test_r2_overtake_during_flush``
+     - A full-line write over an unsent WBB entry during a command: memory receives the old line, then
+       the new one
+   * - ``test_r4_busy_set_does_not_hold_walk``
+     - A command completes in bounded time under a stream of misses to one set
+   * - ``test_pending_fills_in_scope``
+     - Lines whose fills are held when a flush or invalidate starts are handled once the fills land,
+       and the command is not done before
+   * - ``test_invalidate_keeps_wbb_entries``
+     - Victims waiting in the WBB, one sent and one unsent, still reach memory during an invalidate
+   * - ``test_dr13_start_during_init_walk``
+     - A start in the first cycle after reset and one later in the init walk are refused, BUSY
+       stays clear, and a start after the walk is taken
+   * - ``test_reset.test_reset_during_maintenance``
+     - Reset halfway through a partition flush with traffic: the maintenance registers read zero,
+       memory holds old or written data only, and every line misses afterwards
+   * - ``test_reset.test_apb_first_cycle_after_reset``
+     - APB reads and writes whose setup phase is the first cycle after reset, with no wait state
+   * - ``test_reset.test_axi_first_cycle_after_reset_and_walk``
+     - A read and a write held valid from the first cycle after reset, and from the first cycle
+       after the init walk, accepted exactly when the channel becomes ready
+
+The register accesses of these tests are driven on the APB pins directly, so that a setup phase
+falls on a chosen cycle. The testbench's shared model keeps the maintenance block unmapped until
+the slice has the engine, so the register map test still matches the landed RTL.
+
+On the landed tree every maintenance test fails at its first maintenance register access, and they
+are listed as known failures. The checks after a command have therefore not yet run against an
+engine. A scratch copy of the racing and R-2 tests with the command left out ran through their
+traffic phases without a false mismatch and failed where a missing command must fail. That run also
+showed that a WBB entry presented on a stalled AW channel already counts as sent, so the R-2 tests
+hold the channel with an earlier write-back and overtake the entry queued behind it.

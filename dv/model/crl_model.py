@@ -2,6 +2,11 @@
 
 from dataclasses import dataclass, field
 
+try:
+    from .crl_maint_model import IRQ_MAINT_DONE, MAINT_REGISTERS, Maintenance
+except ImportError:
+    from crl_maint_model import IRQ_MAINT_DONE, MAINT_REGISTERS, Maintenance
+
 LINE_BYTES = 64
 OFFSET_BITS = 6
 ADDR_MASK = (1 << 48) - 1
@@ -25,6 +30,7 @@ REG_COUNTER_CLEAR = 0x01C
 REG_ERROR_STATUS = 0x020
 REG_ERROR_ADDR_LO = 0x024
 REG_ERROR_ADDR_HI = 0x028
+REG_PIPE_REPLAYS = 0x02C
 REG_PART_CONFIG = 0x200
 REG_PART_COUNTERS = 0x400
 REG_PART_STRIDE = 0x20
@@ -39,7 +45,7 @@ REG_FB_COUNTS = 0x700
 REG_FB_COUNT_STRIDE = 0x10
 
 ID_VALUE = 0x4352_4C4C
-VERSION_VALUE = 0x0001_0000
+VERSION_VALUE = 0x0001_0001
 ERROR_WRITE = 1 << 0
 ERROR_FILL = 1 << 1
 
@@ -278,7 +284,7 @@ class SliceModel:
     """Line addresses are line-aligned byte addresses (addr[5:0] = 0)."""
 
     def __init__(self, sets=2048, mshrs=48, predictor=True, join=True, feedback=True,
-                 predictor_active=None):
+                 predictor_active=None, maintenance=True):
         if sets < 4 or sets & (sets - 1):
             raise ValueError("sets must be a power of two of at least 4")
         self.sets = sets
@@ -292,6 +298,9 @@ class SliceModel:
         self.memory = {}
         self.failing_fills = set()
         self.feedback_unit = Feedback(feedback)
+        # Without the engine its registers stay unmapped, as in a release that lacks it
+        self.maintenance = maintenance
+        self.maint = Maintenance(self)
         self.reset()
 
     # reset and memory
@@ -315,10 +324,13 @@ class SliceModel:
         self.irq_enable = 0
         self.error_status = 0
         self.error_addr = 0
+        # Replays depend on timing, so the model holds the serialized figure of zero
+        self.pipe_replays = 0
         self.predictor_counters = [0] * PREDICTOR_COUNTERS
         self.held = set()
         self.in_flight = {}
         self.feedback_unit.reset()
+        self.maint.reset()
 
     def preload(self, addr, data):
         self.memory[line_of(addr)] = bytes(data)
@@ -553,9 +565,13 @@ class SliceModel:
             return self.error_addr & 0xFFFF_FFFF
         if offset == REG_ERROR_ADDR_HI:
             return self.error_addr >> 32
+        if offset == REG_PIPE_REPLAYS:
+            return self.pipe_replays
 
         if REG_FB_INTERVAL <= offset < REG_FB_COUNTS + REG_FB_COUNT_STRIDE * CORES:
             return self.feedback_unit.read_reg(offset)
+        if self.maintenance and offset in MAINT_REGISTERS:
+            return self.maint.read_reg(offset)
 
         part, field_offset, block = self._partition_register(offset)
         if block == REG_PART_CONFIG:
@@ -568,16 +584,20 @@ class SliceModel:
 
     def write_reg(self, offset, value, strb=0xF):
         offset &= 0xFFC
-        if offset in (REG_ID, REG_VERSION, REG_BUILD, REG_STATUS, REG_ERROR_ADDR_LO, REG_ERROR_ADDR_HI):
+        if offset in (REG_ID, REG_VERSION, REG_BUILD, REG_STATUS, REG_ERROR_ADDR_LO, REG_ERROR_ADDR_HI,
+                      REG_PIPE_REPLAYS):
             raise RegisterError(f"write to read-only register 0x{offset:03x}")
         if offset == REG_COUNTER_CLEAR:
             for counts in self.count:
                 counts.update(dict.fromkeys(COUNTER_NAMES, 0))
+            self.pipe_replays = 0
             return
         if offset == REG_ERROR_STATUS:
             if strb & 1:
                 self.error_status &= ~value & 0x3
             return
+        if self.maintenance and offset in MAINT_REGISTERS:
+            return self.maint.write_reg(offset, value, strb)
 
         if offset in (REG_STASH_PART, REG_JOIN_CTRL, REG_IRQ_ENABLE):
             value = self._lanes(self.read_reg(offset), value, strb)
@@ -587,7 +607,7 @@ class SliceModel:
                 self.join_enable = self.join and bool(value & 1)
                 self.join_part = (value >> 4) & 0xF
             else:
-                self.irq_enable = value & 0x3
+                self.irq_enable = value & (0x7 if self.maintenance else 0x3)
             return
 
         if REG_FB_INTERVAL <= offset < REG_FB_COUNTS + REG_FB_COUNT_STRIDE * CORES:
@@ -606,7 +626,8 @@ class SliceModel:
 
     @property
     def irq(self):
-        return bool(self.error_status & self.irq_enable)
+        maint_done = self.maintenance and self.maint.done and self.irq_enable & IRQ_MAINT_DONE
+        return bool(self.error_status & self.irq_enable) or bool(maint_done)
 
     # internals
 
