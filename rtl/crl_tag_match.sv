@@ -2,7 +2,8 @@
 // pending-fill ways of its set. The MSHR compares run in T1 and are registered, because their
 // pending ways feed the T2 victim choice. An MSHR allocated after that compare with a way
 // writes a tag of its set, so an op of that set is stale anyway, and one without a way is for
-// another line. Fill slot and WBB compares run in T2.
+// another line. Fill slot and WBB compares run in T2. A line can have several WBB entries,
+// and we keep their allocation order to pick the newest.
 module crl_tag_match
   import crl_pkg::*;
 #(
@@ -49,6 +50,9 @@ module crl_tag_match
   logic      [WBB_ENTRIES-1:0] wbb_matches;
   logic      [WBB_ENTRIES-1:0] wbb_unsent;
   logic      [WBB_ENTRIES-1:0] wbb_chosen;
+  logic      [WBB_ENTRIES-1:0] wbb_taken;
+  logic      [WBB_ENTRIES-1:0] wbb_used_r;
+  logic      [WBB_ENTRIES-1:0] wbb_newer_r    [WBB_ENTRIES];
   logic      [      SET_W-1:0] t1_set;
   logic      [      SET_W-1:0] t2_set;
 
@@ -103,8 +107,34 @@ module crl_tag_match
 
   assign o_fill_match = (fill_matches != '0);
 
-  // WBB entries, in T2. A line can sit in one unsent and one sent entry, and the unsent one is
-  // used.
+  // WBB allocation order, from the entries that left the free state. Row e holds the entries
+  // allocated after entry e.
+  always_comb begin
+    for (int entry = 0; entry < WBB_ENTRIES; entry++) begin
+      wbb_taken[entry] = (i_wbb_status[entry].state != WBB_FREE) && !wbb_used_r[entry];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wbb_used_r <= '0;
+      for (int entry = 0; entry < WBB_ENTRIES; entry++) begin
+        wbb_newer_r[entry] <= '0;
+      end
+    end else begin
+      for (int entry = 0; entry < WBB_ENTRIES; entry++) begin
+        wbb_used_r[entry] <= (i_wbb_status[entry].state != WBB_FREE);
+        if (wbb_taken[entry]) begin
+          wbb_newer_r[entry] <= '0;
+        end else begin
+          wbb_newer_r[entry] <= wbb_newer_r[entry] | wbb_taken;
+        end
+      end
+    end
+  end
+
+  // WBB entries, in T2. A line can sit in sent entries and in unsent ones, and the newest
+  // entry holds its latest data.
   always_comb begin
     o_wbb_index = '0;
     for (int entry = 0; entry < WBB_ENTRIES; entry++) begin
@@ -112,8 +142,8 @@ module crl_tag_match
           (i_wbb_status[entry].line == i_t2_line);
       wbb_unsent[entry] = wbb_matches[entry] && (i_wbb_status[entry].state != WBB_SENT);
     end
-    wbb_chosen = (wbb_unsent != '0) ? wbb_unsent : wbb_matches;
     for (int entry = 0; entry < WBB_ENTRIES; entry++) begin
+      wbb_chosen[entry] = wbb_matches[entry] && ((wbb_matches & wbb_newer_r[entry]) == '0);
       if (wbb_chosen[entry]) begin
         o_wbb_index |= wbb_idx_t'(entry);
       end
@@ -131,5 +161,10 @@ module crl_tag_match
 
   a_wbb_match_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_t2_valid |-> $onehot0(wbb_chosen));
+
+  // A sent entry of a line is older than every unsent one
+  a_newest_unsent_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_t2_valid && (wbb_unsent != '0) |-> (wbb_chosen & wbb_unsent) != '0);
 
 endmodule
