@@ -40,16 +40,6 @@ Features not complete
 
    * - feature
      - state
-   * - Maintenance operations
-     - Not built: clean, invalidate and flush, their registers, and the review cases that depend on
-       them (DR-5, DR-11, DR-13, R-2, R-4). Every ``test_maint`` test of the default, lean and
-       small builds, ``test_reset.test_reset_during_maintenance`` and
-       ``test_review.test_tp2_write_hit_ahead_of_maintenance_clean`` fail, because the engine
-       never completes a command. ``test_dr5_join_release_full_set`` needs the join partition
-       as well.
-   * - Replay count
-     - PIPE_REPLAYS (0x02C) is mapped, but the tag pipeline does not report its replays yet, so the
-       count stays zero and ``test_review.test_pipe_replays_counted`` (every build) fails.
    * - Layout (``make pnr``)
      - Not built, so there is no routed netlist, hold timing, equivalence check or gate-level run.
 
@@ -72,6 +62,16 @@ Verification gaps
 - The isolation target is measured on the 256-set build (``make isolation``), because four slice
   capacities at full size take over half an hour in the simulator. Its MSHR wait is taken from the
   upstream AR to the downstream AR, an upper bound on the specified wait.
+- The testbench still builds its shared model with the predictor and the maintenance engine left
+  out (``PREDICTOR_IN_SLICE`` and ``MAINTENANCE_IN_SLICE`` in ``dv/tests/crl_env.py``), although the
+  slice now has both. With both switched on, the default build passes every ``test_maint``,
+  ``test_predictor``, ``test_join`` and ``test_feedback`` test and ``test_pipe_replays_counted``.
+  Three tests then still fail on the default build and pass on the lean build, because they expect
+  the victims of insertion at RRPV 2: ``test_dr1_evicted_line_read`` (its serial model takes the
+  first of two back-to-back misses as the second one's victim, while that way is still pending in
+  the slice), ``test_pm1_read_after_sent_overtake`` (the line is never written back, because each
+  newcomer goes in distant and is the next victim), and ``test_random_partition_invariants``
+  (partition 0 never reaches its maximum for the same reason).
 - Victims are exact only under serialized traffic, so the TP-1 test counts its case as reached
   when the written line left the cache and checks the data. On the landed RTL the miss one cycle
   behind the write hit takes another way, and the case is reached at distances 2 to 4.

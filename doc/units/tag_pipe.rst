@@ -16,7 +16,7 @@ The pipeline is built from these modules.
    * - ``crl_tag_array``
      - tag and state RAMs, init walk
    * - ``crl_tag_match``
-     - MSHR compares in T1, fill slot and WBB compares in T2
+     - MSHR compares in T1, fill slot and WBB compares in T2, allocation order of the WBB entries
    * - ``crl_tag_choice``
      - T2 candidate mask, join rules, victim, aged state word, insertion RRPV
    * - ``crl_tag_ways``
@@ -25,6 +25,8 @@ The pipeline is built from these modules.
      - SRRIP victim and ageing
    * - ``crl_tag_outcome``
      - the T3 decision, commands, predictor training and feedback event
+   * - ``crl_tag_maint``
+     - the T2 plan and the T3 decision of a maintenance op
    * - ``crl_tag_occupancy``
      - occupancy counts, partition limit flags, register-write detection, statistics events
 
@@ -71,7 +73,7 @@ Stages
    * - Stage
      - Work
    * - T0
-     - Pick the op (internal invalidate first, then ingress) and drive the tag, state and predictor read addresses.
+     - Pick the op (internal invalidate first, then a maintenance op, then ingress) and drive the tag, state and predictor read addresses.
    * - T1
      - Register the RAM outputs. Compare the line and set against every MSHR.
    * - T2
@@ -85,7 +87,7 @@ T3 has room at 425 MHz for the outcome precedence, the resource checks and the c
 
 Ingress issues in the cycle where ``o_grant`` is high, and the op is in T0 one cycle later. Grant is computed from registers only. It is low before init done, while an internal invalidate waits, and in the T3 cycle of an op that may write a tag, which is an internal op or a lookup that T2 found in no way, MSHR or fill slot. That op writes its tag from T4 in the next cycle, and the one-port tag RAMs cannot be read then, so the T0 slot of that cycle is left empty. An all-hit stream therefore keeps every slot, and an unloaded read hit takes 9 cycles from AR to RVALID.
 
-An internal invalidate takes any T0 slot that ingress left empty and no tag write holds. ``o_inval_ready`` is asserted in the cycle it enters T0 and ``o_inval_done_valid`` in the cycle it leaves T3.
+An internal invalidate takes any T0 slot that ingress left empty and no tag write holds. ``o_inval_ready`` is asserted in the cycle it enters T0 and ``o_inval_done_valid`` in the cycle it leaves T3. A maintenance op takes such a slot when no internal op waits, with ``o_maint_grant`` in its T0 cycle. Each of them drops the grant for one cycle when it has waited a cycle, so it gets the slot after next, and a maintenance op and ingress take turns while both wait.
 
 Forwarding
 ~~~~~~~~~~
@@ -119,6 +121,8 @@ Each check sends the op round again with wait kind NONE, and each such replay ra
      - The op replays at once instead of waiting for the entry, because its wake has already been given.
    * - no victim, and a fill slot pending in T2 is free now
      - The op replays at once instead of waiting for any fill, for the same reason.
+   * - a maintenance invalidate of several lines ahead
+     - An allocation replays, because the limit flags could not follow the change (see Maintenance ops).
 
 Victim choice
 ~~~~~~~~~~~~~
@@ -142,6 +146,34 @@ Insertion predictor
 With PREDICTOR_EN built, ``crl_predictor`` is looked up for every ingress op at T0 with the allocating partition and the op's signature, and the answer arrives in T1. T2 turns it into the insertion RRPV, 3 for a zero counter and 2 otherwise. T3 trains at most one counter per cycle. A demand hit on a line whose reuse bit is clear increments the counter of the line's owner and signature, and an allocation whose valid victim has a clear reuse bit decrements the victim's counter. Without the predictor every insertion is at RRPV 2 and the tag word has no signature field.
 
 The predictor's init walk takes 2,048 cycles whatever SETS is. At fewer sets the tag walk ends first, and until the predictor's walk ends every counter reads as zero and training is dropped.
+
+Maintenance ops
+~~~~~~~~~~~~~~~
+
+The maintenance engine sends one op per visit of a set, with the kind, scope and the ways still to handle, and keeps one op in flight. T2 finds the ways of the op that hold a valid line in scope (any valid line for a line or slice command, a line owned by the named partition for a partition command) and leaves those with a pending fill, from the same pending mask that allocations use. It then plans the op on the rest, and T3 carries the plan out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Kind
+     - Work in one op
+   * - clean
+     - Write back the lowest dirty line and clear its dirty bit. The line stays valid.
+   * - invalidate
+     - Invalidate every line, dirty ones included, with no write-back.
+   * - flush
+     - Invalidate every clean line, and write back and invalidate the lowest dirty line.
+
+A write-back allocates a WBB entry like a dirty victim, charged to the line's owner and counted in its WRITEBACKS, and sends a victim read to the bank. The invalidated ways are written with one tag write under a way mask, since every way is its own RAM, and their dirty and reuse bits are cleared while the RRPV stays. Each owner's occupancy falls by the number of its lines invalidated. The op leaves T3 with ``o_maint_done_valid`` and ``o_maint_remaining``, which holds the ways with a pending fill and the dirty lines not yet written back, and zero ends the visit. For example, a flush of a set with clean lines in ways 0 and 1 and dirty ones in ways 2 and 5 invalidates ways 0, 1 and 2, writes way 2 back and leaves way 5, and the next op writes way 5 back and leaves nothing.
+
+A maintenance op replays as a whole, with every way of the op left, when it is stale, when the op directly ahead changed its set in any way, and when its write-back finds no WBB entry allowed for the owner or no room in the bank queue. Only the first two count as pipeline replays. Maintenance counts no hit, miss or eviction, trains no predictor counter and sends no feedback event.
+
+An invalidate of several lines of one partition moves its count by more than one in a cycle, which the limit flags of the next cycle were not compared for. For that cycle the occupancy unit marks the partition protected and reports the flags as unsure, and an allocation in T2 or T3 then replays.
+
+While a clean or flush runs, ``i_maint_keep_wbb`` is high, and a full-line write that would allocate over an unsent WBB entry holding data replays with WBB_IDX instead of cancelling it. It allocates once that entry has been sent, so memory receives the old line first and the new one when it is written back.
+
+A line can still have several WBB entries. For example, a line that a clean has written back stays valid, and when it is written again and evicted before that write-back was sent, it has two unsent entries. ``crl_tag_match`` keeps the allocation order of the WBB entries, taken from the entries that leave the free state, and a lookup uses the newest entry of its line, which holds its latest data. The WBB already sends the entries of one line in allocation order, each after the B of the one before.
 
 Prefetch feedback
 ~~~~~~~~~~~~~~~~~
