@@ -19,6 +19,7 @@ crl_tag_outcome.sv
 crl_tag_match.sv
 crl_tag_occupancy.sv
 crl_tag_maint.sv
+crl_tag_decision.sv
 crl_tag_pipe.sv
 crl_mshr_quota.sv
 crl_mshr_ar_queue.sv
