@@ -52,8 +52,7 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
        and never completes.
      - critical
      - One pass handles every clean line in scope and at most one dirty line, then repeats the set.
-     - ``test_dr5_slice_flush_full_set``, ``test_dr5_join_release_full_set``, failing until the
-       engine is built
+     - ``test_dr5_slice_flush_full_set``, ``test_dr5_join_release_full_set``
    * - DR-6
      - Two allocations by one partition in back-to-back cycles both pass the maximum-occupancy check
        against the old count.
@@ -88,8 +87,7 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
      - major
      - A command starts after every earlier write left T3 and completes after the WBB entries
        present at the end of the walk drain.
-     - ``test_dr11_flush_with_victim_in_wbb``, ``test_dr11_flush_after_held_write``, failing until
-       the engine is built
+     - ``test_dr11_flush_with_victim_in_wbb``, ``test_dr11_flush_after_held_write``
    * - DR-12
      - After an error fill the MSHR frees before the way is invalidated, so a read hits old bytes or a
        full write is discarded.
@@ -101,7 +99,7 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
      - A maintenance command starts during the init walk.
      - minor
      - A start is refused while the init walk runs.
-     - ``test_dr13_start_during_init_walk``, failing until the engine is built
+     - ``test_dr13_start_during_init_walk``
    * - DR-14
      - Clearing 16K predictor counters takes 16,384 cycles.
      - minor
@@ -119,8 +117,7 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
        after completion.
      - major
      - While a clean or flush runs, an overtake does not cancel any WBB entry.
-     - ``test_r2_overtake_during_clean``, ``test_r2_overtake_during_flush``, failing until the
-       engine is built
+     - ``test_r2_overtake_during_clean``, ``test_r2_overtake_during_flush``
    * - R-3
      - All MSHRs busy. A write waits for MSHR 5 to finish, but the one wake of its release goes to a
        read waiting for any MSHR, and the write sleeps forever.
@@ -133,7 +130,7 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
      - major
      - At the first visit the in-scope ways of the set are recorded, and the engine moves on once
        each was handled or reallocated.
-     - ``test_r4_busy_set_does_not_hold_walk``, failing until the engine is built
+     - ``test_r4_busy_set_does_not_hold_walk``
    * - M-1
      - (message model) A full-line write overtakes a sent WBB entry and allocates the line. A later
        read finds the sent entry first and returns the old data.
@@ -168,7 +165,7 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
      - The word of the op directly ahead replaces the word of a younger op that only writes it. An
        op that would allocate, and every maintenance op, replays instead.
      - ``test_tp2_write_hit_ahead_of_hit_and_error_invalidate``,
-       ``test_tp2_write_hit_ahead_of_maintenance_clean`` (fails until maintenance is built)
+       ``test_tp2_write_hit_ahead_of_maintenance_clean``
    * - TP-3
      - A read matches fill slot f, and f frees and wakes its waiters in the same cycle, before the
        read waits. The read and every later request to its line hang.

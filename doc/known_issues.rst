@@ -64,8 +64,11 @@ Verification gaps
   upstream AR to the downstream AR, an upper bound on the specified wait.
 - The testbench still builds its shared model with the predictor and the maintenance engine left
   out (``PREDICTOR_IN_SLICE`` and ``MAINTENANCE_IN_SLICE`` in ``dv/tests/crl_env.py``), although the
-  slice now has both. With both switched on, the default build passes every ``test_maint``,
-  ``test_predictor``, ``test_join`` and ``test_feedback`` test and ``test_pipe_replays_counted``.
+  slice now has both. With both switched on, the default and lean builds pass every ``test_maint``
+  test, the default build every ``test_predictor``, ``test_join`` and ``test_feedback`` test, and
+  all three builds ``test_pipe_replays_counted``. On the small build
+  ``test_maint.test_pending_fills_in_scope`` fails because it uses set 300, which at 256 sets
+  makes its two lines one line.
   Three tests then still fail on the default build and pass on the lean build, because they expect
   the victims of insertion at RRPV 2: ``test_dr1_evicted_line_read`` (its serial model takes the
   first of two back-to-back misses as the second one's victim, while that way is still pending in
@@ -92,7 +95,10 @@ Design weaknesses
 - At fewer than 2,048 sets (the 256-set layout build) the tag walk ends before the predictor's own
   2,048-cycle walk. Until that walk ends every insertion is at RRPV 3 and predictor training is
   dropped, so counters can differ from the reference model for requests in the first 1,792 cycles
-  after the tag walk.
+  after the tag walk. With the shared model's predictor switched on, the small build's
+  ``test_serial.test_directed_sequence`` and ``test_partitions.test_way_mask_change_in_flight``
+  fail on that difference. Clearing the counters in SETS cycles would need a cleared flag per
+  predictor word, or a longer init walk at small sizes.
 - At the 256-set size, Verilator ``-Wall`` warns of unused upper bits of the bank RAM address in
   ``crl_bank``. ``make lint`` covers the two shipped builds, which are clean.
 - The synthesis lint warns of reads past the end of arrays whose size is not a power of two (48

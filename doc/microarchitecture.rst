@@ -83,8 +83,8 @@ combinational path from T3.
    * - stage
      - work
    * - T0
-     - choose the op (internal invalidate first, then ingress), drive the tag, state and predictor read
-       addresses
+     - choose the op (internal invalidate first, then a maintenance op, then ingress), drive the tag,
+       state and predictor read addresses
    * - T1
      - register the RAM outputs, start the MSHR compares
    * - T2

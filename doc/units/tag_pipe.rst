@@ -12,7 +12,9 @@ The pipeline is built from these modules.
    * - Module
      - Work
    * - ``crl_tag_pipe``
-     - stage registers, forwarding, T3 checks of the op ahead, T4 write register, predictor and feedback hook-up
+     - T0 to T2 stage registers, forwarding, predictor lookup, the other modules
+   * - ``crl_tag_decision``
+     - T3 registers, the checks of the op ahead, command merge, T4 write register, feedback event register
    * - ``crl_tag_array``
      - tag and state RAMs, init walk
    * - ``crl_tag_match``
