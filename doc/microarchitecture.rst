@@ -86,7 +86,7 @@ combinational path from T3.
      - choose the op (internal invalidate first, then a maintenance op, then ingress), drive the tag,
        state and predictor read addresses
    * - T1
-     - register the RAM outputs, start the MSHR compares
+     - register the RAM outputs, start the MSHR and fill slot compares
    * - T2
      - 16-way tag compare, MSHR, fill-slot and WBB matches, candidate way mask, SRRIP victim and aged
        state word, insertion RRPV

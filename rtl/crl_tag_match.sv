@@ -1,8 +1,9 @@
 // Line compares of one lookup against the MSHRs, fill slots and WBB entries, and the
-// pending-fill ways of its set. The MSHR compares run in T1 and are registered, because their
-// pending ways feed the T2 victim choice. An MSHR allocated after that compare with a way
-// writes a tag of its set, so an op of that set is stale anyway, and one without a way is for
-// another line. Fill slot and WBB compares run in T2. A line can have several WBB entries,
+// pending-fill ways of its set. The MSHR compares and the fill slot set compares run in T1 and
+// are registered, because their pending ways feed the T2 victim choice. An MSHR allocated
+// after that compare with a way writes a tag of its set, so an op of that set is stale anyway,
+// and one without a way is for another line. A fill slot that takes a way over in between
+// comes from an MSHR that was pending in T1. The fill slot line and WBB compares run in T2. A line can have several WBB entries,
 // and we keep their allocation order to pick the newest.
 module crl_tag_match
   import crl_pkg::*;
@@ -47,19 +48,32 @@ module crl_tag_match
   mshr_idx_t                   mshr_index_r;
   way_mask_t                   mshr_pending_r;
   logic      [ FILL_SLOTS-1:0] fill_matches;
+  logic      [ FILL_SLOTS-1:0] fill_pending;
+  way_mask_t                   fill_pending_ways;
+  logic      [ FILL_SLOTS-1:0] fill_pending_r;
+  way_mask_t                   fill_pending_ways_r;
   logic      [WBB_ENTRIES-1:0] wbb_matches;
   logic      [WBB_ENTRIES-1:0] wbb_unsent;
   logic      [WBB_ENTRIES-1:0] wbb_chosen;
   logic      [WBB_ENTRIES-1:0] wbb_taken;
   logic      [WBB_ENTRIES-1:0] wbb_used_r;
-  logic      [WBB_ENTRIES-1:0] wbb_newer_r    [WBB_ENTRIES];
+  logic      [WBB_ENTRIES-1:0] wbb_newer_r         [WBB_ENTRIES];
   logic      [      SET_W-1:0] t1_set;
-  logic      [      SET_W-1:0] t2_set;
 
   assign t1_set = i_t1_line[SET_W-1:0];
-  assign t2_set = i_t2_line[SET_W-1:0];
 
-  // MSHRs, in T1
+  // MSHRs and pending fill slots, in T1
+  always_comb begin
+    fill_pending_ways = '0;
+    for (int slot = 0; slot < FILL_SLOTS; slot++) begin
+      fill_pending[slot] = i_fill_status[slot].valid && !i_fill_status[slot].no_allocate &&
+          (i_fill_status[slot].line[SET_W-1:0] == t1_set);
+      if (fill_pending[slot]) begin
+        fill_pending_ways[i_fill_status[slot].way] = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     mshr_index   = '0;
     mshr_pending = '0;
@@ -78,29 +92,28 @@ module crl_tag_match
   always_ff @(posedge i_clk) begin
     if (i_t1_valid) begin
       mshr_matches_r <= mshr_matches;
-      mshr_index_r   <= mshr_index;
+      mshr_index_r <= mshr_index;
       mshr_pending_r <= mshr_pending;
+      fill_pending_r <= fill_pending;
+      fill_pending_ways_r <= fill_pending_ways;
     end
   end
 
-  assign o_mshr_match   = (mshr_matches_r != '0);
+  assign o_mshr_match = (mshr_matches_r != '0);
   assign o_mshr_matches = mshr_matches_r;
-  assign o_mshr_index   = mshr_index_r;
+  assign o_mshr_index = mshr_index_r;
   assign o_mshr_pending = mshr_pending_r;
 
-  // Fill slots, in T2
+  assign o_fill_pending = fill_pending_r;
+  assign o_fill_pending_ways = fill_pending_ways_r;
+
+  // Fill slot lines, in T2
   always_comb begin
     o_fill_index = '0;
-    o_fill_pending_ways = '0;
     for (int slot = 0; slot < FILL_SLOTS; slot++) begin
       fill_matches[slot] = i_fill_status[slot].valid && (i_fill_status[slot].line == i_t2_line);
-      o_fill_pending[slot] = i_fill_status[slot].valid && !i_fill_status[slot].no_allocate &&
-          (i_fill_status[slot].line[SET_W-1:0] == t2_set);
       if (fill_matches[slot]) begin
         o_fill_index |= fill_idx_t'(slot);
-      end
-      if (o_fill_pending[slot]) begin
-        o_fill_pending_ways[i_fill_status[slot].way] = 1'b1;
       end
     end
   end

@@ -77,9 +77,9 @@ Stages
    * - T0
      - Pick the op (internal invalidate first, then a maintenance op, then ingress) and drive the tag, state and predictor read addresses.
    * - T1
-     - Register the RAM outputs. Compare the line and set against every MSHR.
+     - Register the RAM outputs. Compare the line and set against every MSHR and the set against every fill slot.
    * - T2
-     - 16-way tag compare, fill slot and WBB compares, pending-fill ways, candidate mask, SRRIP victim with its valid, dirty, reuse and owner bits, aged state word, join-way mask, insertion RRPV. Write ops drive the request table read port (``o_wdata_rd_en``), so the write data arrives in T3.
+     - 16-way tag compare, fill slot line and WBB compares, candidate mask, SRRIP victim with its valid, dirty, reuse and owner bits, aged state word, join-way mask, insertion RRPV. Write ops drive the request table read port (``o_wdata_rd_en``), so the write data arrives in T3.
    * - T3
      - Check the T2 choice against the op ahead, outcome, resource checks and every command out: result to ingress, MSHR command, WBB command, bank request, prefetch acknowledge, tag and state writes, counters, predictor training, feedback event. These outputs are valid in that cycle only.
    * - T4
@@ -129,7 +129,7 @@ Each check sends the op round again with wait kind NONE, and each such replay ra
 Victim choice
 ~~~~~~~~~~~~~
 
-The candidate ways of an allocation are the ways its partition may allocate, less the pending-fill ways of the set (ways of valid MSHRs that are not no-allocate, from the T1 compare, and of valid fill slots, from the T2 compare). A way is allowed if it is in the partition's way mask, does not hold a line of another partition that is at or below its minimum, and, when the partition is at its maximum, holds a line of its own. The allocating partition is the join partition for a join build, the stash partition for a stash write, and the requester's partition otherwise.
+The candidate ways of an allocation are the ways its partition may allocate, less the pending-fill ways of the set (ways of valid MSHRs and fill slots that are not no-allocate), both from the T1 compares. A fill slot that takes a way over between T1 and T2 comes from an MSHR that was pending in T1, so the way stays pending, and one that frees in between leaves its way pending for one more op, which is the safe side. A way is allowed if it is in the partition's way mask, does not hold a line of another partition that is at or below its minimum, and, when the partition is at its maximum, holds a line of its own. The allocating partition is the join partition for a join build, the stash partition for a stash write, and the requester's partition otherwise.
 
 The limits are checked in T2 against flags that hold every older allocation except the one in T3, which T3 checks. The counters take a T3 change one cycle later from a register, so the flags are compared one cycle ahead for each change that the register can hold (one more line, none, one fewer) and the flag of the change actually made is picked.
 
