@@ -25,11 +25,12 @@ Missed targets
        cycle at best, and the reuse of a freed MSHR costs a little more. Even three cycles would
        leave 0.46, short of the requirement.
    * - Setup timing at 425 MHz, full size, slow corner
-     - worst slack -423 ps, layout estimate -72 ps (best runs: -319 ps, and +70 ps), ``make synth``
-     - Two rounds of RTL fixes took the worst slack from -5,534 ps to these figures. Nearly every
-       remaining path starts in the T3 decision of the tag pipeline and ends in state that a T3
-       command changes. Closing it needs the T3 decision itself split, which is not done.
-       ``doc/synthesis.rst`` has the per-unit figures.
+     - worst slack -282 ps, layout estimate +48 ps, ``make synth`` after the victim choice moved
+       to T2
+     - The tag pipeline now meets the clock (worst slack +35 ps, no failing endpoint). The worst
+       paths are in the responses' read tracker (-282 ps), the WBB entry age (-80 ps), the
+       registers (-65 ps) and the ingress (-19 ps). ``doc/synthesis.rst`` still has the per-unit
+       figures of the run before the move.
 
 Features not complete
 ---------------------
@@ -69,12 +70,13 @@ Verification gaps
   all three builds ``test_pipe_replays_counted``. On the small build
   ``test_maint.test_pending_fills_in_scope`` fails because it uses set 300, which at 256 sets
   makes its two lines one line.
-  Three tests then still fail on the default build and pass on the lean build, because they expect
-  the victims of insertion at RRPV 2: ``test_dr1_evicted_line_read`` (its serial model takes the
-  first of two back-to-back misses as the second one's victim, while that way is still pending in
-  the slice), ``test_pm1_read_after_sent_overtake`` (the line is never written back, because each
-  newcomer goes in distant and is the next victim), and ``test_random_partition_invariants``
-  (partition 0 never reaches its maximum for the same reason).
+  Two tests then still fail on the default and small builds and pass on the lean build, because
+  they expect the victims of insertion at RRPV 2: ``test_dr1_evicted_line_read`` (its serial
+  model takes the first of two back-to-back misses as the second one's victim, while that way is
+  still pending in the slice) and ``test_pm1_read_after_sent_overtake`` (the line is never
+  written back, because each newcomer goes in distant and is the next victim). On the small build
+  ``test_random_partition_invariants`` fails for the same reason (a partition never reaches its
+  maximum).
 - Victims are exact only under serialized traffic, so the TP-1 test counts its case as reached
   when the written line left the cache and checks the data. On the landed RTL the miss one cycle
   behind the write hit takes another way, and the case is reached at distances 2 to 4.

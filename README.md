@@ -61,7 +61,7 @@ Not yet in this release: maintenance operations. The open points are listed in
 | streaming misses with a 102-cycle memory | 0.47 lines per cycle (12.8 GB/s) | 0.439 lines per cycle, MSHR held 105 cycles | `make test` |
 | victim hit-rate drop under a streaming aggressor (256-set build) | at most 2 points | 0.0 points | `make isolation` |
 | victim MSHR wait, 99th percentile (256-set build) | at most 8 cycles | 8 cycles | `make isolation` |
-| worst setup slack at 425 MHz, full size, slow corner | 0 ps or better | -423 ps (layout estimate -72 ps) | `make synth` |
+| worst setup slack at 425 MHz, full size, slow corner | 0 ps or better | -282 ps (layout estimate +48 ps) | `make synth` |
 
 The streaming and timing misses are explained in `doc/known_issues.rst`. The prefetch-feedback target
 (minimum level within two intervals) is met by the feedback unit in its own testbench
