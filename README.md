@@ -3,8 +3,8 @@
 Corrie-LLC is one slice of a shared last-level cache: 2 MiB, 16 ways, 64-byte lines, in hand-written
 SystemVerilog. Sixteen slices sit on the mesh of a 16-core analytics processor, one per core tile, in
 front of four DDR5 channels. The slice is physically addressed and memory-side, below the home-node
-directories, and sees demand and prefetch reads, full and partial writes, stash writes and (later)
-maintenance operations. It has an AXI4 slave upstream, an AXI4 master downstream and APB4 registers,
+directories, and sees demand and prefetch reads, full and partial writes, stash writes and maintenance
+operations. It has an AXI4 slave upstream, an AXI4 master downstream and APB4 registers,
 all on one clock at a target of 425 MHz in ASAP7.
 
 ```
@@ -45,12 +45,15 @@ all on one clock at a target of 425 MHz in ASAP7.
   partition's line in place.
 - APB4 registers: identification, build, per-partition configuration, counters and occupancy, sticky
   errors.
+- Join partition, insertion predictor (16K counters trained by reuse) and prefetch feedback with a
+  per-core throttle level.
+- Maintenance operations: clean, invalidate and flush of one line, one partition or the whole slice,
+  with traffic running.
 - Build parameters: `SETS` and `MSHRS` (2,048 and 48; 256 and 16 for layout), and `PREDICTOR_EN`,
   `JOIN_EN`, `FEEDBACK_EN`. Two builds ship: the default build and the lean build, which clears all
   three options.
 
-Not yet in this release: maintenance operations. The open points are listed in
-`doc/known_issues.rst`.
+The open points are listed in `doc/known_issues.rst`.
 
 ## Measured results
 
