@@ -65,18 +65,22 @@ Verification gaps
   upstream AR to the downstream AR, an upper bound on the specified wait.
 - The testbench still builds its shared model with the predictor and the maintenance engine left
   out (``PREDICTOR_IN_SLICE`` and ``MAINTENANCE_IN_SLICE`` in ``dv/tests/crl_env.py``), although the
-  slice now has both. With both switched on, the default and lean builds pass every ``test_maint``
-  test, the default build every ``test_predictor``, ``test_join`` and ``test_feedback`` test, and
-  all three builds ``test_pipe_replays_counted``. On the small build
-  ``test_maint.test_pending_fills_in_scope`` fails because it uses set 300, which at 256 sets
-  makes its two lines one line.
-  Two tests then still fail on the default and small builds and pass on the lean build, because
-  they expect the victims of insertion at RRPV 2: ``test_dr1_evicted_line_read`` (its serial
-  model takes the first of two back-to-back misses as the second one's victim, while that way is
-  still pending in the slice) and ``test_pm1_read_after_sent_overtake`` (the line is never
-  written back, because each newcomer goes in distant and is the next victim). On the small build
+  slice now has both. As committed, the default build passes every ``test_maint``,
+  ``test_predictor``, ``test_feedback`` and ``test_review`` test, and fails the serialized checks
+  that meet a line inserted at RRPV 3: both ``test_serial`` tests, ``test_join_placement``,
+  ``test_join_lines_survive_every_partition``, ``test_join_disable_and_enable``,
+  ``test_serial_partitions`` and ``test_pm1_read_after_sent_overtake``.
+- With both switches on, the default and lean builds pass every ``test_maint`` test, the default
+  build every ``test_serial``, ``test_predictor``, ``test_join`` and ``test_feedback`` test, and all
+  three builds ``test_pipe_replays_counted``. Two tests then fail on the default and small builds
+  and pass on the lean build, because they expect the victims of insertion at RRPV 2:
+  ``test_dr1_evicted_line_read`` (its serial model takes the first of two back-to-back misses as
+  the second one's victim, while that way is still pending in the slice) and
+  ``test_pm1_read_after_sent_overtake`` (the line is never written back, because each newcomer
+  goes in distant and is the next victim). On the small build
   ``test_random_partition_invariants`` fails for the same reason (a partition never reaches its
-  maximum).
+  maximum), and ``test_maint.test_pending_fills_in_scope`` fails because it uses set 300, which at
+  256 sets makes its two lines one line.
 - Victims are exact only under serialized traffic, so the TP-1 test counts its case as reached
   when the written line left the cache and checks the data. On the landed RTL the miss one cycle
   behind the write hit takes another way, and the case is reached at distances 2 to 4.
