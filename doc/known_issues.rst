@@ -26,11 +26,12 @@ Missed targets
        cycle at best, and the reuse of a freed MSHR costs a little more. Even three cycles would
        leave 0.46, short of the requirement.
    * - Setup timing at 425 MHz, full size, slow corner
-     - worst slack -423 ps, layout estimate -72 ps (best runs: -319 ps, and +70 ps), ``make synth``
-     - Two rounds of RTL fixes took the worst slack from -5,534 ps to these figures. Nearly every
-       remaining path starts in the T3 decision of the tag pipeline and ends in state that a T3
-       command changes. Closing it needs the T3 decision itself split, which is not done.
-       ``doc/synthesis.rst`` has the per-unit figures.
+     - worst slack -282 ps, layout estimate +48 ps, ``make synth`` after the victim choice moved
+       to T2
+     - The tag pipeline now meets the clock (worst slack +35 ps, no failing endpoint). The worst
+       paths are in the responses' read tracker (-282 ps), the WBB entry age (-80 ps), the
+       registers (-65 ps) and the ingress (-19 ps). ``doc/synthesis.rst`` still has the per-unit
+       figures of the run before the move.
 
 Features not complete
 ---------------------
@@ -41,16 +42,6 @@ Features not complete
 
    * - feature
      - state
-   * - Maintenance operations
-     - Not built: clean, invalidate and flush, their registers, and the review cases that depend on
-       them (DR-5, DR-11, DR-13, R-2, R-4, MR-1, MR-2, MR-5). Every ``test_maint`` test of the
-       default, lean and small builds, ``test_reset.test_reset_during_maintenance`` and
-       ``test_review.test_tp2_write_hit_ahead_of_maintenance_clean`` fail, because the engine
-       never completes a command. ``test_dr5_join_release_full_set`` needs the join partition
-       as well.
-   * - Replay count
-     - PIPE_REPLAYS (0x02C) is mapped, but the tag pipeline does not report its replays yet, so the
-       count stays zero and ``test_review.test_pipe_replays_counted`` (every build) fails.
    * - Layout (``make pnr``)
      - Not built, so there is no routed netlist, hold timing, equivalence check or gate-level run.
 
@@ -93,7 +84,10 @@ Design weaknesses
 - At fewer than 2,048 sets (the 256-set layout build) the tag walk ends before the predictor's own
   2,048-cycle walk. Until that walk ends every insertion is at RRPV 3 and predictor training is
   dropped, so counters can differ from the reference model for requests in the first 1,792 cycles
-  after the tag walk.
+  after the tag walk. With the shared model's predictor switched on, the small build's
+  ``test_serial.test_directed_sequence`` and ``test_partitions.test_way_mask_change_in_flight``
+  fail on that difference. Clearing the counters in SETS cycles would need a cleared flag per
+  predictor word, or a longer init walk at small sizes.
 - At the 256-set size, Verilator ``-Wall`` warns of unused upper bits of the bank RAM address in
   ``crl_bank``. ``make lint`` covers the two shipped builds, which are clean.
 - A line refilled into a way just as the way's previous fill frees is a new line of the set that the

@@ -211,6 +211,7 @@ module crl_llc_slice
   // Statistics
   stat_event_t                          stat;
   occupancy_t                           occupancy            [      PARTS];
+  logic                                 replay_event;
 
   // Prefetch feedback
   logic                                 feedback_valid;
@@ -228,17 +229,12 @@ module crl_llc_slice
   logic                                 maint_busy;
   logic                                 maint_complete;
   logic             [TABLE_ENTRIES-1:0] write_entries;
-  logic                                 maint_grant;
-  logic                                 maint_done_valid;
-  way_mask_t                            maint_remaining;
-  logic                                 replay_event;
-
-  // The tag pipeline does not take maintenance ops yet
-  // verilator lint_off UNUSEDSIGNAL
   logic                                 maint_valid;
   maint_op_t                            maint_op;
   logic                                 maint_keep_wbb;
-  // verilator lint_on UNUSEDSIGNAL
+  logic                                 maint_grant;
+  logic                                 maint_done_valid;
+  way_mask_t                            maint_remaining;
 
   crl_ingress #(
       .MSHRS(MSHRS)
@@ -324,6 +320,12 @@ module crl_llc_slice
       .o_inval_ready         (inval_ready),
       .o_inval_done_valid    (inval_done_valid),
       .o_inval_done_slot     (inval_done_slot),
+      .i_maint_valid         (maint_valid),
+      .i_maint_op            (maint_op),
+      .o_maint_grant         (maint_grant),
+      .o_maint_done_valid    (maint_done_valid),
+      .o_maint_remaining     (maint_remaining),
+      .i_maint_keep_wbb      (maint_keep_wbb),
       .o_bank_req_valid      (bank_req_valid),
       .o_bank_req            (bank_req),
       .i_bank_space          (bank_space),
@@ -538,12 +540,6 @@ module crl_llc_slice
       .o_maint_keep_wbb  (maint_keep_wbb),
       .i_wbb_status      (wbb_status)
   );
-
-  // Until the tag pipeline takes maintenance ops, a started command waits for a grant and
-  // stays busy
-  assign maint_grant = 1'b0;
-  assign maint_done_valid = 1'b0;
-  assign maint_remaining = '0;
 
   crl_feedback #(
       .FEEDBACK_EN(FEEDBACK_EN)

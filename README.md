@@ -3,8 +3,8 @@
 Corrie-LLC is one slice of a shared last-level cache: 2 MiB, 16 ways, 64-byte lines, in hand-written
 SystemVerilog. Sixteen slices sit on the mesh of a 16-core analytics processor, one per core tile, in
 front of four DDR5 channels. The slice is physically addressed and memory-side, below the home-node
-directories, and sees demand and prefetch reads, full and partial writes, stash writes and (later)
-maintenance operations. It has an AXI4 slave upstream, an AXI4 master downstream and APB4 registers,
+directories, and sees demand and prefetch reads, full and partial writes, stash writes and maintenance
+operations. It has an AXI4 slave upstream, an AXI4 master downstream and APB4 registers,
 all on one clock at a target of 425 MHz in ASAP7.
 
 ```
@@ -45,12 +45,15 @@ all on one clock at a target of 425 MHz in ASAP7.
   partition's line in place.
 - APB4 registers: identification, build, per-partition configuration, counters and occupancy, sticky
   errors.
+- Join partition, insertion predictor (16K counters trained by reuse) and prefetch feedback with a
+  per-core throttle level.
+- Maintenance operations: clean, invalidate and flush of one line, one partition or the whole slice,
+  with traffic running.
 - Build parameters: `SETS` and `MSHRS` (2,048 and 48; 256 and 16 for layout), and `PREDICTOR_EN`,
   `JOIN_EN`, `FEEDBACK_EN`. Two builds ship: the default build and the lean build, which clears all
   three options.
 
-Not yet in this release: maintenance operations. The open points are listed in
-`doc/known_issues.rst`.
+The open points are listed in `doc/known_issues.rst`.
 
 ## Measured results
 
@@ -61,7 +64,7 @@ Not yet in this release: maintenance operations. The open points are listed in
 | streaming misses with a 102-cycle memory | 0.47 lines per cycle (12.8 GB/s) | 0.439 lines per cycle, MSHR held 105 cycles | `make test` |
 | victim hit-rate drop under a streaming aggressor (256-set build) | at most 2 points | 0.0 points | `make isolation` |
 | victim MSHR wait, 99th percentile (256-set build) | at most 8 cycles | 8 cycles | `make isolation` |
-| worst setup slack at 425 MHz, full size, slow corner | 0 ps or better | -423 ps (layout estimate -72 ps) | `make synth` |
+| worst setup slack at 425 MHz, full size, slow corner | 0 ps or better | -282 ps (layout estimate +48 ps) | `make synth` |
 
 The streaming and timing misses are explained in `doc/known_issues.rst`. The prefetch-feedback target
 (minimum level within two intervals) is met by the feedback unit in its own testbench
