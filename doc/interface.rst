@@ -311,8 +311,9 @@ While ``i_rst_n`` is low, no port accepts a transfer. AWREADY, WREADY, ARREADY, 
 PREADY are low, and BVALID, RVALID, AWVALID, WVALID and ARVALID are low. The throttle strobe and the
 interrupt are low.
 
-After reset the slice clears its tag and state arrays in an init walk of SETS cycles (2,048 at full
-size). The upstream AW, W and AR channels stay not ready and the downstream channels stay idle until
+After reset the slice clears its tag and state arrays, and the predictor counters, in an init walk.
+The walk takes SETS cycles (2,048 at full size), or 2,048 cycles in a smaller build with the
+predictor, because the 16,384 counters are cleared eight a cycle. The upstream AW, W and AR channels stay not ready and the downstream channels stay idle until
 the walk has ended, and STATUS.INIT_DONE is then set. A request that is held valid from the first
 cycle after reset is accepted in the first cycle the channel becomes ready and is handled exactly
 like any later one. From then on the slice behaves as an empty cache. The registers work from the

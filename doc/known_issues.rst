@@ -81,13 +81,6 @@ Design weaknesses
 - ARREADY and AWREADY depend combinationally on the partition field of the request on offer,
   because both channels share one acceptance slot and the table share rule depends on the
   partition.
-- At fewer than 2,048 sets (the 256-set layout build) the tag walk ends before the predictor's own
-  2,048-cycle walk. Until that walk ends every insertion is at RRPV 3 and predictor training is
-  dropped, so counters can differ from the reference model for requests in the first 1,792 cycles
-  after the tag walk. With the shared model's predictor switched on, the small build's
-  ``test_serial.test_directed_sequence`` and ``test_partitions.test_way_mask_change_in_flight``
-  fail on that difference. Clearing the counters in SETS cycles would need a cleared flag per
-  predictor word, or a longer init walk at small sizes.
 - At the 256-set size, Verilator ``-Wall`` warns of unused upper bits of the bank RAM address in
   ``crl_bank``. ``make lint`` covers the two shipped builds, which are clean.
 - A line refilled into a way just as the way's previous fill frees is a new line of the set that the

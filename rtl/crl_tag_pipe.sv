@@ -103,6 +103,7 @@ module crl_tag_pipe
 
   logic                         init_done;
   logic                         tag_init_done;
+  logic                         predictor_init_done;
 
   // T0
   logic                         t0_valid;
@@ -221,29 +222,27 @@ module crl_tag_pipe
       .i_write_set       (t4_set)
   );
 
-  assign init_done   = tag_init_done;
+  // The predictor clears eight counters a cycle, so below 2,048 sets its walk is the longer one
+  assign init_done   = tag_init_done && predictor_init_done;
   assign o_init_done = init_done;
 
   // Insertion predictor
-  // At fewer than 2,048 sets the tag walk ends before the predictor's own walk. Until that
-  // one ends, every counter reads as zero and training is dropped by the unit.
   if (PREDICTOR_EN) begin : g_predictor
-    logic predictor_ready;
     logic predictor_distant;
 
     crl_predictor u_predictor (
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
-        .o_init_done      (predictor_ready),
+        .o_init_done      (predictor_init_done),
         .i_lookup_valid   (i_issue_valid),
         .i_lookup_index   (pred_index(alloc_part_of(t0_op, i_config, JOIN_EN), t0_op.signature)),
         .o_lookup_distant (predictor_distant),
-        .i_train_valid    (train_valid && predictor_ready),
+        .i_train_valid    (train_valid),
         .i_train_index    (train_index),
         .i_train_increment(train_increment)
     );
 
-    assign lookup_distant = !predictor_ready || predictor_distant;
+    assign lookup_distant = predictor_distant;
   end else begin : g_no_predictor
     // verilator lint_off UNUSEDSIGNAL
     // Training has no counter to update without the predictor
@@ -251,7 +250,8 @@ module crl_tag_pipe
     assign unused_training = ^{train_valid, train_index, train_increment};
     // verilator lint_on UNUSEDSIGNAL
 
-    assign lookup_distant  = 1'b0;
+    assign lookup_distant = 1'b0;
+    assign predictor_init_done = 1'b1;
   end
 
   // T0: op selection and grant

@@ -147,7 +147,7 @@ Insertion predictor
 
 With PREDICTOR_EN built, ``crl_predictor`` is looked up for every ingress op at T0 with the allocating partition and the op's signature, and the answer arrives in T1. T2 turns it into the insertion RRPV, 3 for a zero counter and 2 otherwise. T3 trains at most one counter per cycle. A demand hit on a line whose reuse bit is clear increments the counter of the line's owner and signature, and an allocation whose valid victim has a clear reuse bit decrements the victim's counter. Without the predictor every insertion is at RRPV 2 and the tag word has no signature field.
 
-The predictor's init walk takes 2,048 cycles whatever SETS is. At fewer sets the tag walk ends first, and until the predictor's walk ends every counter reads as zero and training is dropped.
+The predictor's init walk takes 2,048 cycles whatever SETS is, so at fewer sets ``o_init_done`` waits for it after the tag walk has ended.
 
 Maintenance ops
 ~~~~~~~~~~~~~~~

@@ -95,6 +95,10 @@ class Build:
 
         self.set_bits = self.sets.bit_length() - 1
 
+        # The predictor clears its 16,384 counters eight a cycle, which outlasts the tag walk
+        # below 2,048 sets.
+        self.init_walk = max(self.sets, 2048) if self.predictor else self.sets
+
     def line_of(self, set_index, tag):
         return ((tag << self.set_bits) | set_index) << 6
 
@@ -619,7 +623,7 @@ class Env:
             self.soft_fail(f"outputs high while reset is held: {', '.join(high)}")
 
     async def wait_init(self, limit=None):
-        limit = limit or self.build.sets + 200
+        limit = limit or self.build.init_walk + 200
         ready = self.dut.s_axi_arready
         for _ in range(limit):
             await RisingEdge(self.clock)

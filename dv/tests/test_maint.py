@@ -946,10 +946,10 @@ async def test_dr13_start_during_init_walk(dut):
         await expect_reg(env, REG_MAINT_STATUS, "during the init walk: ")
         await expect_reg(env, REG_MAINT_CMD, "during the init walk: ")
         polls += 1
-        if not retried and env.cycle - env.reset_release_cycle > env.build.sets // 2:
+        if not retried and env.cycle - env.reset_release_cycle > env.build.init_walk // 2:
             await reg_write(env, REG_MAINT_CMD, command_value(OP_CLEAN, SCOPE_PARTITION))
             retried = True
-        if env.cycle - env.reset_release_cycle > env.build.sets + 400:
+        if env.cycle - env.reset_release_cycle > env.build.init_walk + 400:
             env.fail("STATUS.INIT_DONE not set after the init walk")
     if not retried or polls < 4:
         env.fail(f"only {polls} polls during the init walk")

@@ -33,11 +33,12 @@ async def first_access_after_walk(env, channel):
         for name in ("m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid"):
             if getattr(env.dut, name).value == 1:
                 env.fail(f"{name} high during the init walk")
-        if env.cycle - release > env.build.sets + 200:
+        if env.cycle - release > env.build.init_walk + 200:
             env.fail("no ready after the init walk")
     walk = env.cycle - release
-    if not env.build.sets <= walk <= env.build.sets + WALK_SLACK:
-        env.fail(f"ready {walk} cycles after reset, expected {env.build.sets} to {env.build.sets + WALK_SLACK}")
+    expected = env.build.init_walk
+    if not expected <= walk <= expected + WALK_SLACK:
+        env.fail(f"ready {walk} cycles after reset, expected {expected} to {expected + WALK_SLACK}")
     await env.wait_request(request)
     if request.accept_cycle - release != walk:
         env.fail(f"request accepted {request.accept_cycle - release} cycles after reset, ready rose at {walk}")
