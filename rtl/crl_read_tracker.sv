@@ -111,7 +111,6 @@ module crl_read_tracker
   axi_id_t                        id_r          [ENTRIES];
   part_t                          part_r        [ENTRIES];
   logic         [      LEN_W-1:0] beats_r       [ENTRIES];
-  tracker_idx_t                   next_r        [ENTRIES];
   tracker_idx_t                   prev_r        [ENTRIES];
 
   // Allocation limits
@@ -140,16 +139,14 @@ module crl_read_tracker
   end
 
   // Issue pick
-  entry_mask_t              eligible;
-  entry_mask_t              eligible_upper;
-  entry_mask_t              issue_onehot;
-  logic                     issue_fire;
-  logic                     issue_last;
-  logic                     issue_linked;
-  axi_id_t                  issue_id;
-  part_t                    issue_part;
-  logic         [LEN_W-1:0] issue_beats;
-  tracker_idx_t             issue_next;
+  entry_mask_t eligible;
+  entry_mask_t eligible_upper;
+  entry_mask_t issue_onehot;
+  entry_mask_t issue_going;
+  logic        issue_fire;
+  logic        issue_last;
+  axi_id_t     issue_id;
+  part_t       issue_part;
 
   always_comb begin
     eligible       = valid_r & head_r & ready_r & ~issued_r;
@@ -157,17 +154,13 @@ module crl_read_tracker
     issue_onehot   = (eligible_upper != '0) ? lowest_set(eligible_upper) : lowest_set(eligible);
     issue_fire     = i_issue_enable && (eligible != '0);
     issue_last     = |(issue_onehot & last_r);
-    issue_linked   = |(issue_onehot & linked_r);
+    issue_going    = i_issue_enable ? issue_onehot : '0;
 
     issue_id       = '0;
     issue_part     = '0;
-    issue_beats    = '0;
-    issue_next     = '0;
     for (int e = 0; e < ENTRIES; e++) begin
       issue_id |= issue_onehot[e] ? id_r[e] : '0;
       issue_part |= issue_onehot[e] ? part_r[e] : '0;
-      issue_beats |= issue_onehot[e] ? beats_r[e] : '0;
-      issue_next |= issue_onehot[e] ? next_r[e] : '0;
     end
   end
 
@@ -191,35 +184,48 @@ module crl_read_tracker
     ack_onehot     = i_prefetch_ack_valid ? entry_mask_t'(1) << i_prefetch_ack : '0;
     release_onehot = i_free_valid ? entry_mask_t'(1) << i_free_index : '0;
     bypass_onehot  = i_data_bypass ? data_onehot : '0;
-    issued_onehot  = (issue_fire && issue_last) ? issue_onehot : '0;
+    issued_onehot  = issue_going & last_r;
+  end
+
+  // Single beat left, for the last_r update of a multi-beat issue
+  entry_mask_t beats_one;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) beats_one[e] = beats_r[e] == LEN_W'(1);
   end
 
   // Chain tail of the new ID. At most one entry per ID is valid, not issued and not linked.
   entry_mask_t tail_hit;
+  entry_mask_t tail_link;
   logic        alloc_link;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       tail_hit[e] = valid_r[e] && !issued_r[e] && !linked_r[e] && (id_r[e] == i_alloc.id);
     end
-    alloc_link = i_alloc_valid && ((tail_hit & ~issued_onehot & ~bypass_onehot) != '0);
+    tail_link  = i_alloc_valid ? tail_hit & ~issued_onehot & ~bypass_onehot : '0;
+    alloc_link = tail_link != '0;
   end
 
   // Head hand-over
-  // A bypassed entry hands the head to the entry whose predecessor it is. Every entry that is
-  // valid and not a head has a predecessor, so each compares its own prev_r with the arriving
-  // tracker, and the late data index does not pass a 128-way mux of next_r.
+  // A bypassed or finished head hands the head to the entry whose predecessor it is. Every
+  // entry that is valid and not a head has a predecessor, so each compares its own prev_r with
+  // the old head, and neither the late data index nor the issue pick passes a 128-way mux of
+  // next_r.
   entry_mask_t  pass_onehot;
   entry_mask_t  bypass_pass;
+  entry_mask_t  issue_pass;
+  logic         issue_hands_over;
   tracker_idx_t tail_index;
 
   always_comb begin
+    issue_hands_over = (issued_onehot & linked_r) != '0;
     for (int e = 0; e < ENTRIES; e++) begin
       bypass_pass[e] = valid_r[e] && !head_r[e] && (prev_r[e] == i_data_tracker);
+      issue_pass[e]  = valid_r[e] && !head_r[e] && (prev_r[e] == o_issue_index);
     end
-    pass_onehot = i_data_bypass ? bypass_pass : '0;
-    if (issue_fire && issue_last && issue_linked) pass_onehot |= entry_mask_t'(1) << issue_next;
-    tail_index = index_of(tail_hit);
+    pass_onehot = (i_data_bypass ? bypass_pass : '0) | (issue_hands_over ? issue_pass : '0);
+    tail_index  = index_of(tail_hit);
   end
 
   // Control state
@@ -244,12 +250,12 @@ module crl_read_tracker
       error_r <= (error_r & ~(alloc_onehot | data_onehot | ack_onehot)) |
           (i_alloc.error ? alloc_onehot : '0) | (i_data_error ? data_onehot : '0);
       issued_r <= (issued_r & ~alloc_onehot) | bypass_onehot | issued_onehot;
-      linked_r <= (linked_r & ~alloc_onehot) | (alloc_link ? tail_hit : '0);
+      linked_r <= (linked_r & ~alloc_onehot) | tail_link;
 
       // Single-beat reads start on their last beat, error bursts when one beat is left
       last_r <= (last_r & ~alloc_onehot) |
           ((!i_alloc.error || i_alloc.len == '0) ? alloc_onehot : '0) |
-          ((issue_fire && !issue_last && issue_beats == LEN_W'(1)) ? issue_onehot : '0);
+          (issue_going & ~last_r & beats_one);
 
       if (issue_fire) rotate_mask_r <= above(issue_onehot);
     end
@@ -263,9 +269,7 @@ module crl_read_tracker
         part_r[e]  <= i_alloc.part;
         beats_r[e] <= i_alloc.error ? i_alloc.len : '0;
       end
-      if (issue_fire && !issue_last && issue_onehot[e]) beats_r[e] <= issue_beats - 1'b1;
-      // A tail that is issued or bypassed in this cycle is not linked, and its next_r is unused
-      if (i_alloc_valid && tail_hit[e]) next_r[e] <= o_free_index;
+      if (issue_going[e] && !last_r[e]) beats_r[e] <= beats_r[e] - 1'b1;
       if (alloc_onehot[e]) prev_r[e] <= tail_index;
     end
   end
@@ -324,7 +328,19 @@ module crl_read_tracker
   logic         [UNMET_SUM_W-1:0] unmet_sum_check;
   logic         [      PARTS-1:0] part_ok_check;
 
+  // Successor and beat count of the picked entry, kept for the checks only
+  tracker_idx_t                   next_r               [ENTRIES];
+  logic         [      LEN_W-1:0] issue_beats;
+
   assign issue_index = o_issue_index;
+  assign issue_beats = beats_r[issue_index];
+
+  // A tail that is issued or bypassed in this cycle is not linked, and its next_r is unused
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (i_alloc_valid && tail_hit[e]) next_r[e] <= o_free_index;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) alloc_count_r <= '0;
@@ -400,6 +416,9 @@ module crl_read_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_data_bypass |-> bypass_pass == (linked_r[i_data_tracker] ?
           entry_mask_t'(1) << next_r[i_data_tracker] : '0));
+  a_issue_successor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_hands_over |-> issue_pass == entry_mask_t'(1) << next_r[issue_index]);
   a_bypass_in_id_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_data_bypass |-> !bypass_older_pending);
 `endif
