@@ -229,14 +229,12 @@ module crl_wbb
   // A full read queue hides every entry's full flag, so read hits replay until the queue drains.
   // An entry whose read hit still waits for the RAM port shows as reserved, so a command on it
   // replays, and it is woken in that cycle.
-  // Entries whose RAM write still sits in its register
-  logic [WBB_ENTRIES-1:0] write_pending;
-
-  always_comb begin
-    for (int e = 0; e < WBB_ENTRIES; e++) begin
-      write_pending[e] = ram_wr_en_r && ram_wr_addr_r == wbb_idx_t'(e);
-    end
-  end
+  // The full flag comes from registers only, because T3 acts on it in the same cycle. The
+  // pending write and all-strobes flags are kept apart from the RAM write enable, which drives
+  // the macros.
+  logic [WBB_ENTRIES-1:0] write_pending_r;
+  logic [WBB_ENTRIES-1:0] write_pending_nxt;
+  logic [WBB_ENTRIES-1:0] strb_full_r;
 
   always_comb begin
     for (int e = 0; e < WBB_ENTRIES; e++) begin
@@ -245,7 +243,7 @@ module crl_wbb
         o_status[e].state = WBB_RESERVED;
       end
       o_status[e].line = line_r[e];
-      o_status[e].full = &strb_r[e] && !read_full_r && !write_pending[e];
+      o_status[e].full = strb_full_r[e] && !read_full_r && !write_pending_r[e];
     end
   end
 
@@ -264,6 +262,7 @@ module crl_wbb
   // entry whose RAM write is still in its register.
   logic     [WBB_ENTRIES-1:0] drain_ready;
   logic     [WBB_ENTRIES-1:0] drain_pick;
+  logic     [WBB_ENTRIES-1:0] drain_launch;
   logic                       drain_fire;
   wbb_idx_t                   drain_entry;
   logic                       launch_slot_free;
@@ -273,7 +272,7 @@ module crl_wbb
 
   always_comb begin
     for (int e = 0; e < WBB_ENTRIES; e++) begin
-      drain_ready[e] = state_r[e] == WBB_DATA && !blocked_r[e] && !write_pending[e];
+      drain_ready[e] = state_r[e] == WBB_DATA && !blocked_r[e] && !write_pending_r[e];
     end
     for (int e = 0; e < WBB_ENTRIES; e++) begin
       drain_pick[e] = drain_ready[e] && !(|(drain_ready & older_r[e]));
@@ -292,7 +291,14 @@ module crl_wbb
   logic drain_read;
 
   assign drain_read = |drain_pick && !read_cmd_r && launch_slot_free && i_init_done;
-  assign drain_fire = drain_read && !cmd_touches[drain_entry];
+
+  always_comb begin
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      drain_launch[e] = drain_read && drain_pick[e] && !cmd_touches[e];
+    end
+  end
+
+  assign drain_fire = |drain_launch;
 
   // RAM port use
   always_comb begin
@@ -312,6 +318,20 @@ module crl_wbb
     end else if (wt_alloc) begin
       ram_wr_en   = 1'b1;
       ram_wr_addr = o_free_index;
+    end
+  end
+
+  // Pending write flags, decoded per entry so that the late command only steers the last mux
+  always_comb begin
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      if (cmd_writes_ram) begin
+        write_pending_nxt[e] = cmd_merge ? i_cmd.action_entry == wbb_idx_t'(e) :
+            o_free_index == wbb_idx_t'(e);
+      end else if (i_victim_valid) begin
+        write_pending_nxt[e] = i_victim.entry == wbb_idx_t'(e);
+      end else begin
+        write_pending_nxt[e] = wt_alloc && o_free_index == wbb_idx_t'(e);
+      end
     end
   end
 
@@ -345,9 +365,11 @@ module crl_wbb
   // the drain leaves the entry out and a read hit reaches the RAM one cycle after its command.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ram_wr_en_r <= 1'b0;
+      ram_wr_en_r     <= 1'b0;
+      write_pending_r <= '0;
     end else begin
-      ram_wr_en_r <= ram_wr_en;
+      ram_wr_en_r     <= ram_wr_en;
+      write_pending_r <= write_pending_nxt;
     end
   end
 
@@ -420,9 +442,11 @@ module crl_wbb
     end
 
     // Launch
-    if (drain_fire) begin
-      state_nxt[drain_entry] = WBB_SENT;
-      wake[drain_entry]    = 1'b1;
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      if (drain_launch[e]) begin
+        state_nxt[e] = WBB_SENT;
+        wake[e]      = 1'b1;
+      end
     end
 
     // Completion, which releases a later entry of the same line
@@ -508,6 +532,10 @@ module crl_wbb
   end
 
   // Entry payload
+  line_strb_t strb_written;
+
+  assign strb_written = ram_wr_strb | (strb_r[ram_wr_addr_r] & {STRB_W{ram_wr_merge_r}});
+
   // The strobes follow the RAM write, one cycle after its command. A reserved entry keeps
   // old strobes until its victim arrives, which sets them all.
   always_ff @(posedge i_clk) begin
@@ -516,7 +544,16 @@ module crl_wbb
       part_r[alloc_entry] <= alloc_part;
     end
     if (ram_wr_en_r) begin
-      strb_r[ram_wr_addr_r] <= ram_wr_strb | (strb_r[ram_wr_addr_r] & {STRB_W{ram_wr_merge_r}});
+      strb_r[ram_wr_addr_r] <= strb_written;
+    end
+  end
+
+  // All strobes set
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      strb_full_r <= '0;
+    end else if (ram_wr_en_r) begin
+      strb_full_r[ram_wr_addr_r] <= &strb_written;
     end
   end
 
@@ -658,6 +695,15 @@ module crl_wbb
       read_cmd_r |-> state_r[read_entry_r] != WBB_RESERVED && !cmd_touches[read_entry_r]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       read_cmd_r |-> !(ram_wr_en_r && ram_wr_addr_r == read_entry_r));
+  for (genvar e = 0; e < WBB_ENTRIES; e++) begin : g_flag_checks
+    a_write_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        write_pending_r[e] == (ram_wr_en_r && ram_wr_addr_r == wbb_idx_t'(e)));
+    a_strb_full :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[e] inside {WBB_DATA, WBB_SENT} && !write_pending_r[e] |->
+        strb_full_r[e] == &strb_r[e]);
+  end
   // The strobes of an entry lag its RAM write by one cycle, which no read hit can see
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cmd_read |-> !(ram_wr_en_r && ram_wr_addr_r == i_cmd.action_entry));
