@@ -132,6 +132,8 @@ module crl_ingress
   logic       [     ENTRIES-1:0][ENTRIES-1:0] older_nxt;
   logic       [     ENTRIES-1:0][ENTRIES-1:0] older_same_r;
   logic       [     ENTRIES-1:0][ENTRIES-1:0] older_same_nxt;
+  logic       [     ENTRIES-1:0]              ar_same_part;
+  logic       [     ENTRIES-1:0]              aw_same_part;
 
   // Occupancy
   logic       [     COUNT_W-1:0]              part_count_r       [  PARTS];
@@ -186,6 +188,8 @@ module crl_ingress
   logic       [      LINE_W-1:0]              wdata_read;
 
   // Issue
+  logic       [     ENTRIES-1:0]              issuable_r;
+  logic       [     ENTRIES-1:0]              issuable_nxt;
   logic       [     ENTRIES-1:0]              eligible;
   logic       [       PARTS-1:0][ENTRIES-1:0] part_members;
   logic       [       PARTS-1:0]              part_request;
@@ -361,10 +365,13 @@ module crl_ingress
   assign o_wdata = write_line_t'(wdata_read);
 
   // Eligibility and issue
+  // Everything but the in-pipe bit is registered as one flag, to keep the start of the issue
+  // path off the fan-out of the entry state
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      eligible[i] = valid_r[i] && data_r[i] && !dep_valid_r[i] && !in_pipe_r[i] &&
-          (wait_kind_r[i] == WAIT_NONE);
+      issuable_nxt[i] = valid_nxt[i] && data_nxt[i] && !dep_valid_nxt[i] &&
+          (wait_kind_nxt[i] == WAIT_NONE);
+      eligible[i] = issuable_r[i] && !in_pipe_r[i];
     end
   end
 
@@ -533,12 +540,32 @@ module crl_ingress
       op_nxt[free_index] = new_op;
       part_onehot_nxt[free_index] = new_part_onehot;
       tail_nxt &= ~line_match;
-      for (int i = 0; i < ENTRIES; i++) begin
-        older_nxt[i][free_index] = 1'b0;
-        older_same_nxt[i][free_index] = 1'b0;
-        older_same_nxt[free_index][i] = valid_r[i] && ((part_onehot_r[i] & new_part_onehot) != '0);
+    end
+
+    // The age row and column of the lowest free entry are written in every cycle, taken or
+    // not, so that the acceptance does not fan out to the age matrices. Only valid entries
+    // read them.
+    for (int j = 0; j < ENTRIES; j++) begin
+      if (free_onehot[j]) begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          older_nxt[i][j] = 1'b0;
+          older_same_nxt[i][j] = 1'b0;
+        end
       end
-      older_nxt[free_index] = valid_r;
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (free_onehot[i]) begin
+        older_nxt[i] = valid_r;
+        older_same_nxt[i] = take_ar ? ar_same_part : aw_same_part;
+      end
+    end
+  end
+
+  // Valid entries of the partition of each address channel
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      ar_same_part[i] = valid_r[i] && ((part_onehot_r[i] & ar_part_onehot) != '0);
+      aw_same_part[i] = valid_r[i] && ((part_onehot_r[i] & aw_part_onehot) != '0);
     end
   end
 
@@ -571,6 +598,7 @@ module crl_ingress
       tail_r <= '0;
       in_pipe_r <= '0;
       dep_valid_r <= '0;
+      issuable_r <= '0;
       spare_r <= COUNT_W'(ENTRIES - PARTS);
       read_first_r <= 1'b1;
       issue_valid_r <= 1'b0;
@@ -592,6 +620,7 @@ module crl_ingress
       tail_r <= tail_nxt;
       in_pipe_r <= in_pipe_nxt;
       dep_valid_r <= dep_valid_nxt;
+      issuable_r <= issuable_nxt;
       spare_r <= spare_nxt;
       read_first_r <= read_first_nxt;
       issue_valid_r <= issue;
@@ -626,6 +655,7 @@ module crl_ingress
   logic [ENTRIES-1:0] part_consistent;
   int                 part_total;
   int                 spare_expected;
+  logic [ENTRIES-1:0] kind_waiting;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -636,6 +666,7 @@ module crl_ingress
       part_total += int'(part_count_r[p]);
     end
     spare_expected = int'(ENTRIES) - $countones(valid_r) - $countones(part_empty);
+    for (int i = 0; i < ENTRIES; i++) kind_waiting[i] = wait_kind_r[i] != WAIT_NONE;
   end
 
   always_comb begin
@@ -675,6 +706,9 @@ module crl_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(line_match));
   a_part_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) part_consistent == '1);
+  a_issuable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issuable_r == (valid_r & data_r & ~dep_valid_r & ~kind_waiting));
   a_age_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) age_consistent == '1);
   a_dep_order :
