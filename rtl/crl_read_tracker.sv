@@ -275,27 +275,81 @@ module crl_read_tracker
   end
 
   // Allocation limits, registered from the counts of the next cycle so that ARREADY does not
-  // wait for the sum over the partitions
-  logic [PARTS-1:0] alloc_part;
-  logic [PARTS-1:0] release_part;
-  logic [COUNT_W-1:0] held_nxt[PARTS];
-  logic [COUNT_W-1:0] free_count_nxt;
+  // wait for the sum over the partitions. The allocation and the release are decided late in
+  // the cycle, so every count and compare is worked out ahead for each step it can take, and
+  // the events only pick among the results.
+  logic [      PARTS-1:0] alloc_part;
+  logic [      PARTS-1:0] release_part;
+  logic [      PARTS-1:0] part_up;
+  logic [      PARTS-1:0] part_down;
+  logic [      PARTS-1:0] held_below;
+  logic [      PARTS-1:0] held_below_up;
+  logic [      PARTS-1:0] held_at_most;
+  logic [      PARTS-1:0] held_below_nxt;
+  logic [    COUNT_W-1:0] held_nxt       [PARTS];
+  logic [    COUNT_W-1:0] free_count_nxt;
   logic [UNMET_SUM_W-1:0] unmet_sum_nxt;
-  logic unmet_down;
-  logic unmet_up;
+  logic                   unmet_down;
+  logic                   unmet_up;
+  logic                   free_up;
+  logic                   free_down;
+  logic                   free_left;
+  logic [            4:0] free_beyond;
+  logic [            2:0] step;
+
+  // Held count compares, from registers
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      held_below[p]    = held_r[p] < PART_MIN;
+      held_below_up[p] = held_r[p] < PART_MIN - 1'b1;
+      held_at_most[p]  = held_r[p] <= PART_MIN;
+    end
+  end
+
+  // Free count against the unmet sum, for a net step of -2 to +2 stored with an offset of two
+  always_comb begin
+    for (int k = 0; k < 5; k++) begin
+      free_beyond[k] = (COMPARE_W + 1)'(free_count_r) + (COMPARE_W + 1)'(k) >
+          (COMPARE_W + 1)'(unmet_sum_r) + (COMPARE_W + 1)'(2);
+    end
+  end
 
   always_comb begin
-    unmet_down = 1'b0;
-    unmet_up   = 1'b0;
     for (int p = 0; p < PARTS; p++) begin
-      alloc_part[p] = i_alloc_valid && (i_alloc.part == part_t'(p));
+      alloc_part[p]   = i_alloc_valid && (i_alloc.part == part_t'(p));
       release_part[p] = i_free_valid && (i_free_part == part_t'(p));
-      held_nxt[p] = held_r[p] + COUNT_W'(alloc_part[p]) - COUNT_W'(release_part[p]);
-      if (alloc_part[p] && !release_part[p] && held_r[p] < PART_MIN) unmet_down = 1'b1;
-      if (release_part[p] && !alloc_part[p] && held_r[p] <= PART_MIN) unmet_up = 1'b1;
     end
-    free_count_nxt = free_count_r + COUNT_W'(i_free_valid) - COUNT_W'(i_alloc_valid);
-    unmet_sum_nxt  = unmet_sum_r + UNMET_SUM_W'(unmet_up) - UNMET_SUM_W'(unmet_down);
+    part_up    = alloc_part & ~release_part;
+    part_down  = release_part & ~alloc_part;
+    unmet_down = (part_up & held_below) != '0;
+    unmet_up   = (part_down & held_at_most) != '0;
+    free_up    = i_free_valid && !i_alloc_valid;
+    free_down  = i_alloc_valid && !i_free_valid;
+
+    for (int p = 0; p < PARTS; p++) begin
+      if (part_up[p]) begin
+        held_nxt[p]       = held_r[p] + 1'b1;
+        held_below_nxt[p] = held_below_up[p];
+      end else if (part_down[p]) begin
+        held_nxt[p]       = held_r[p] - 1'b1;
+        held_below_nxt[p] = held_at_most[p];
+      end else begin
+        held_nxt[p]       = held_r[p];
+        held_below_nxt[p] = held_below[p];
+      end
+    end
+
+    if (free_up) free_count_nxt = free_count_r + 1'b1;
+    else if (free_down) free_count_nxt = free_count_r - 1'b1;
+    else free_count_nxt = free_count_r;
+
+    if (unmet_up && !unmet_down) unmet_sum_nxt = unmet_sum_r + 1'b1;
+    else if (unmet_down && !unmet_up) unmet_sum_nxt = unmet_sum_r - 1'b1;
+    else unmet_sum_nxt = unmet_sum_r;
+
+    // Free entries left after the cycle, and the free count step net of the unmet sum step
+    free_left = free_up || (free_down ? free_count_r != COUNT_W'(1) : free_count_r != '0);
+    step = 3'd2 + 3'(free_up) + 3'(unmet_down) - 3'(free_down) - 3'(unmet_up);
   end
 
   always_ff @(posedge i_clk) begin
@@ -308,9 +362,8 @@ module crl_read_tracker
       free_count_r <= free_count_nxt;
       unmet_sum_r  <= unmet_sum_nxt;
       for (int p = 0; p < PARTS; p++) begin
-        held_r[p] <= held_nxt[p];
-        part_ok_r[p] <= (free_count_nxt != '0) &&
-            ((held_nxt[p] < PART_MIN) || (COMPARE_W'(free_count_nxt) > COMPARE_W'(unmet_sum_nxt)));
+        held_r[p]    <= held_nxt[p];
+        part_ok_r[p] <= free_left && (held_below_nxt[p] || free_beyond[step]);
       end
     end
   end
