@@ -170,12 +170,15 @@ module crl_ingress
   logic       [     ENTRIES-1:0]              free_onehot;
   table_idx_t                                 free_index;
   issue_op_t                                  new_op;
-  part_t                                      new_part;
+  issue_op_t                                  ar_op;
+  issue_op_t                                  aw_op;
   logic       [       PARTS-1:0]              ar_part_onehot;
   logic       [       PARTS-1:0]              aw_part_onehot;
   logic       [       PARTS-1:0]              new_part_onehot;
   logic       [     ENTRIES-1:0]              ar_line_match;
   logic       [     ENTRIES-1:0]              aw_line_match;
+  logic       [     ENTRIES-1:0]              ar_line_hit;
+  logic       [     ENTRIES-1:0]              aw_line_hit;
   logic       [     ENTRIES-1:0]              line_match;
   logic                                       dep_hit;
   table_idx_t                                 dep_index_new;
@@ -280,30 +283,33 @@ module crl_ingress
   end
 
   assign free_index = index_of(free_onehot);
-  assign new_part = take_ar ? ar_user.part : aw_user.part;
   assign ar_part_onehot = PARTS'(1) << ar_user.part;
   assign aw_part_onehot = PARTS'(1) << aw_user.part;
   assign new_part_onehot = take_ar ? ar_part_onehot : aw_part_onehot;
 
+  // Both channels' fields are built apart, so the slot choice only steers the last mux
   always_comb begin
-    new_op = '0;
-    new_op.entry = free_index;
-    new_op.part = new_part;
-    if (take_ar) begin
-      new_op.kind = ar_user.prefetch ? REQ_PREFETCH : REQ_READ;
-      new_op.join_build = ar_user.join_build;
-      new_op.line = i_s_araddr[ADDR_W-1:OFFSET_W];
-      new_op.core = ar_user.core;
-      new_op.signature = ar_user.signature;
-      new_op.tracker = i_tracker_free_index;
-    end else begin
-      new_op.kind = REQ_WRITE;
-      new_op.stash = aw_user.stash;
-      new_op.join_build = aw_user.join_build;
-      new_op.line = i_s_awaddr[ADDR_W-1:OFFSET_W];
-      new_op.core = aw_user.core;
-      new_op.signature = aw_user.signature;
-    end
+    ar_op = '0;
+    ar_op.entry = free_index;
+    ar_op.part = ar_user.part;
+    ar_op.kind = ar_user.prefetch ? REQ_PREFETCH : REQ_READ;
+    ar_op.join_build = ar_user.join_build;
+    ar_op.line = i_s_araddr[ADDR_W-1:OFFSET_W];
+    ar_op.core = ar_user.core;
+    ar_op.signature = ar_user.signature;
+    ar_op.tracker = i_tracker_free_index;
+
+    aw_op = '0;
+    aw_op.entry = free_index;
+    aw_op.part = aw_user.part;
+    aw_op.kind = REQ_WRITE;
+    aw_op.stash = aw_user.stash;
+    aw_op.join_build = aw_user.join_build;
+    aw_op.line = i_s_awaddr[ADDR_W-1:OFFSET_W];
+    aw_op.core = aw_user.core;
+    aw_op.signature = aw_user.signature;
+
+    new_op = take_ar ? ar_op : aw_op;
   end
 
   // Same-line hazard. Only the youngest entry of a line has its tail bit set, so at most one
@@ -315,11 +321,13 @@ module crl_ingress
       ar_line_match[i] = op_r[i].line == i_s_araddr[ADDR_W-1:OFFSET_W];
       aw_line_match[i] = op_r[i].line == i_s_awaddr[ADDR_W-1:OFFSET_W];
     end
-    line_match = valid_r & tail_r & ~finish_onehot & (take_ar ? ar_line_match : aw_line_match);
+    ar_line_hit = valid_r & tail_r & ~finish_onehot & ar_line_match;
+    aw_line_hit = valid_r & tail_r & ~finish_onehot & aw_line_match;
+    line_match  = take_ar ? ar_line_hit : aw_line_hit;
   end
 
-  assign dep_hit = line_match != '0;
-  assign dep_index_new = index_of(line_match);
+  assign dep_hit = take_ar ? ar_line_hit != '0 : aw_line_hit != '0;
+  assign dep_index_new = take_ar ? index_of(ar_line_hit) : index_of(aw_line_hit);
 
   // Write order, W beats and B
   crl_ingress_write_queue #(
@@ -535,15 +543,12 @@ module crl_ingress
       tail_nxt[free_index] = 1'b1;
       in_pipe_nxt[free_index] = 1'b0;
       dep_valid_nxt[free_index] = dep_hit;
-      dep_index_nxt[free_index] = dep_index_new;
       wait_kind_nxt[free_index] = WAIT_NONE;
-      op_nxt[free_index] = new_op;
-      part_onehot_nxt[free_index] = new_part_onehot;
       tail_nxt &= ~line_match;
     end
 
-    // The age row and column of the lowest free entry are written in every cycle, taken or
-    // not, so that the acceptance does not fan out to the age matrices. Only valid entries
+    // The payload and the age row and column of the lowest free entry are written in every
+    // cycle, taken or not, so that the acceptance does not fan out to them. Only valid entries
     // read them.
     for (int j = 0; j < ENTRIES; j++) begin
       if (free_onehot[j]) begin
@@ -555,6 +560,9 @@ module crl_ingress
     end
     for (int i = 0; i < ENTRIES; i++) begin
       if (free_onehot[i]) begin
+        dep_index_nxt[i] = dep_index_new;
+        op_nxt[i] = new_op;
+        part_onehot_nxt[i] = new_part_onehot;
         older_nxt[i] = valid_r;
         older_same_nxt[i] = take_ar ? ar_same_part : aw_same_part;
       end
