@@ -143,6 +143,7 @@ module crl_mshr_file
   // R input queue
   logic         [       BEATS-1:0] input_valid_r;
   logic         [     INDEX_W-1:0] input_id_r         [BEATS];
+  logic         [       MSHRS-1:0] input_select_r     [BEATS];
   line_data_t                      input_data_r       [BEATS];
   logic         [       BEATS-1:0] input_error_r;
   logic                            input_head_r;
@@ -386,6 +387,7 @@ module crl_mshr_file
   always_ff @(posedge i_clk) begin
     if (input_push) begin
       input_id_r[input_tail_r]    <= INDEX_W'(i_m_rid);
+      input_select_r[input_tail_r] <= MSHRS'(1) << i_m_rid[INDEX_W-1:0];
       input_data_r[input_tail_r]  <= i_m_rdata;
       input_error_r[input_tail_r] <= i_m_rresp != RESP_OKAY;
     end
@@ -411,7 +413,10 @@ module crl_mshr_file
     end
   end
 
-  // Head entry, read by one-hot select
+  // Head entry, read by one-hot select. The select is decoded when the beat is queued, which
+  // keeps the decoder off the path from the queue head to the fill slots.
+  assign head_select = input_select_r[input_head_r];
+
   always_comb begin
     head_marked      = 1'b0;
     head_prefetch    = 1'b0;
@@ -423,7 +428,6 @@ module crl_mshr_file
     head_reads       = '0;
     head_read_count  = '0;
     for (int m = 0; m < MSHRS; m++) begin
-      head_select[m] = head_mshr == INDEX_W'(m);
       head_marked |= head_select[m] && (marked_r[m] || marker_seen[m]);
       head_prefetch |= head_select[m] && prefetch_r[m];
       head_part |= part_r[m] & {$bits(part_t) {head_select[m]}};
@@ -596,6 +600,9 @@ module crl_mshr_file
 
   // Assertions
 `ifndef SYNTHESIS
+  a_head_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid |-> head_select == MSHRS'(1) << head_mshr);
   a_cmd_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> i_init_done);
 

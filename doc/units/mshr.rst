@@ -56,7 +56,7 @@ Every allocation queues one memory read, no-allocate entries included. The read 
 Fill beat and release
 ~~~~~~~~~~~~~~~~~~~~~
 
-R beats go into a two-entry input queue. RREADY is high whenever the queue has room, and low during reset. An entry whose beat waits in the queue shows ``open`` low, so T3 stops merging into it from the cycle after the R handshake. The beat at the head of the queue, for entry m, is taken in a cycle when all of these hold:
+R beats go into a two-entry input queue. RREADY is high whenever the queue has room, and low during reset. Each queue entry keeps its RID also as a one-hot MSHR select, decoded when the beat is queued, so the head select needs no decoder. An entry whose beat waits in the queue shows ``open`` low, so T3 stops merging into it from the cycle after the R handshake. The beat at the head of the queue, for entry m, is taken in a cycle when all of these hold:
 
 * a fill slot is free,
 * T3 did not merge into m in the previous cycle,
