@@ -25,12 +25,13 @@ module crl_read_tracker
     output part_t                      o_lookup_part [LOOKUPS],
 
     // Data and prefetch completion
-    input logic         i_data_valid,
-    input tracker_idx_t i_data_tracker,
-    input logic         i_data_error,
-    input logic         i_data_bypass,
-    input logic         i_prefetch_ack_valid,
-    input tracker_idx_t i_prefetch_ack,
+    input logic                       i_data_valid,
+    input tracker_idx_t               i_data_tracker,
+    input logic                       i_data_error,
+    input logic                       i_data_bypass,
+    input logic         [LOOKUPS-1:0] i_bypass_lookup,
+    input logic                       i_prefetch_ack_valid,
+    input tracker_idx_t               i_prefetch_ack,
 
     // Beat issue into the R path
     input  logic         i_issue_enable,
@@ -210,10 +211,11 @@ module crl_read_tracker
   // Head hand-over
   // A bypassed or finished head hands the head to the entry whose predecessor it is. Every
   // entry that is valid and not a head has a predecessor, so each compares its own prev_r with
-  // the old head, and neither the late data index nor the issue pick passes a 128-way mux of
-  // next_r.
+  // the old head, and neither the data index nor the issue pick passes a 128-way mux of
+  // next_r. The compare is made with the line of every source, because the source pick comes
+  // too late for it.
   entry_mask_t  pass_onehot;
-  entry_mask_t  bypass_pass;
+  entry_mask_t  lookup_pass      [LOOKUPS];
   entry_mask_t  issue_pass;
   logic         issue_hands_over;
   tracker_idx_t tail_index;
@@ -221,11 +223,16 @@ module crl_read_tracker
   always_comb begin
     issue_hands_over = (issued_onehot & linked_r) != '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      bypass_pass[e] = valid_r[e] && !head_r[e] && (prev_r[e] == i_data_tracker);
-      issue_pass[e]  = valid_r[e] && !head_r[e] && (prev_r[e] == o_issue_index);
+      for (int k = 0; k < LOOKUPS; k++) begin
+        lookup_pass[k][e] = valid_r[e] && !head_r[e] && (prev_r[e] == i_lookup_index[k]);
+      end
+      issue_pass[e] = valid_r[e] && !head_r[e] && (prev_r[e] == o_issue_index);
     end
-    pass_onehot = (i_data_bypass ? bypass_pass : '0) | (issue_hands_over ? issue_pass : '0);
-    tail_index  = index_of(tail_hit);
+    pass_onehot = issue_hands_over ? issue_pass : '0;
+    for (int k = 0; k < LOOKUPS; k++) begin
+      if (i_bypass_lookup[k]) pass_onehot |= lookup_pass[k];
+    end
+    tail_index = index_of(tail_hit);
   end
 
   // Control state
@@ -465,10 +472,19 @@ module crl_read_tracker
   )));
   a_issue_in_id_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_fire |-> !issue_older_pending);
-  a_bypass_successor :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_data_bypass |-> bypass_pass == (linked_r[i_data_tracker] ?
-          entry_mask_t'(1) << next_r[i_data_tracker] : '0));
+  a_bypass_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      i_bypass_lookup
+  ) && i_data_bypass == (i_bypass_lookup != '0));
+  for (genvar k = 0; k < LOOKUPS; k++) begin : g_bypass_checks
+    a_bypass_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_bypass_lookup[k] |-> i_lookup_index[k] == i_data_tracker);
+    a_bypass_successor :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_bypass_lookup[k] |-> lookup_pass[k] == (linked_r[i_data_tracker] ?
+            entry_mask_t'(1) << next_r[i_data_tracker] : '0));
+  end
   a_issue_successor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_hands_over |-> issue_pass == entry_mask_t'(1) << next_r[issue_index]);

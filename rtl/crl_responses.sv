@@ -108,6 +108,7 @@ module crl_responses
   logic         [ PATH_W-1:0] path_count_r;
   logic                       bypass_room;
   logic                       bypass;
+  logic         [SOURCES-1:0] bypass_lookup;
   logic         [SOURCES-1:0] lookup_head;
   axi_id_t                    lookup_id       [   SOURCES];
   part_t                      lookup_part     [   SOURCES];
@@ -137,7 +138,8 @@ module crl_responses
       data_id |= source_grant[s] ? lookup_id[s] : '0;
       data_part |= source_grant[s] ? lookup_part[s] : '0;
     end
-    bypass = bypass_room && ((source_grant & lookup_head) != '0);
+    bypass_lookup = bypass_room ? source_grant & lookup_head : '0;
+    bypass = bypass_lookup != '0;
   end
 
   crl_read_tracker #(
@@ -157,6 +159,7 @@ module crl_responses
       .i_data_tracker      (arrival.tracker),
       .i_data_error        (arrival.error),
       .i_data_bypass       (bypass),
+      .i_bypass_lookup     (bypass_lookup),
       .i_prefetch_ack_valid(i_prefetch_ack_valid),
       .i_prefetch_ack      (i_prefetch_ack),
       .i_issue_enable      (issue_enable),

@@ -70,6 +70,7 @@ module crl_read_tracker_formal
       .i_data_tracker      (i_data_tracker),
       .i_data_error        (i_data_error),
       .i_data_bypass       (i_data_bypass),
+      .i_bypass_lookup     (i_data_bypass),
       .i_prefetch_ack_valid(i_prefetch_ack_valid),
       .i_prefetch_ack      (i_prefetch_ack),
       .i_issue_enable      (i_issue_enable),
