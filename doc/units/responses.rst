@@ -25,6 +25,10 @@ A new read finds the tail of its chain by comparing its ID with every valid entr
 
 Only a chain head may issue. We hand the head on when the last beat of the old head has been issued into the R path, not when RREADY takes it, because the path after issue is in order. A chain of buffered hits on one ID therefore leaves at one beat per cycle.
 
+The entries do not point to their successors. Every linked entry keeps the index of its predecessor, and when a head leaves its chain each entry compares that index with the old head, so the hand-over passes no 128-way mux. For a bypass the compare is made with the line offered by each of the three sources, and the source pick only selects among the three results. The issue updates (``issued_r``, ``last_r``, ``beats_r``) are taken per entry from the one-hot pick, so no flag of the picked entry is reduced before they are written.
+
+The allocation limits below are also registered ahead. Because the allocation and the release come late in the cycle, every count and compare is worked out for each step it can take (up, down or none, and a net step of -2 to +2 for the free count against the unmet sum), and the events only select among the results.
+
 .. list-table:: Entry state
    :header-rows: 1
    :widths: 25 75
@@ -41,8 +45,8 @@ Only a chain head may issue. We hand the head on when the last beat of the old h
      - Beats carry zero data, beats carry SLVERR
    * - ``issued_r``
      - Last beat has entered the R path, so the entry has left its chain
-   * - ``linked_r``, ``next_r``
-     - A younger read of the same ID follows, and its index
+   * - ``linked_r``, ``prev_r``
+     - A younger read of the same ID follows, and the index of the read this one follows
    * - ``beats_r``, ``last_r``
      - Beats still to issue after the current one (error bursts only), and whether that count is zero
 
