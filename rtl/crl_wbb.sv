@@ -462,9 +462,13 @@ module crl_wbb
     end
 
     // Allocation
+    // The age row and column of the free entry are written in every cycle, taken or not, so
+    // that the late allocation does not fan out to them. Only entries holding data read them.
     if (alloc_fire) begin
       state_nxt[alloc_entry]   = (cmd_alloc && !i_cmd.alloc_data) ? WBB_RESERVED : WBB_DATA;
       blocked_nxt[alloc_entry] = 1'b0;
+    end
+    if (o_free_any) begin
       for (int e = 0; e < WBB_ENTRIES; e++) begin
         older_nxt[alloc_entry][e] = state_r[e] != WBB_FREE;
         older_nxt[e][alloc_entry] = 1'b0;
