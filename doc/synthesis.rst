@@ -137,7 +137,7 @@ Results
 
 Slacks are from the synthesis timer (ideal clock, wires estimated by fan-out) and the layout
 estimate from the synthesis tool's model of placement and clock tree. Negative numbers are misses.
-The figures are from the RTL with the insertion predictor and the prefetch feedback unit in. The full-size column is the run after the changes below, and the layout-size column is from the earlier RTL, because ``make synth-small`` was not run again.
+Both columns were measured on the same RTL, the current one.
 
 .. list-table::
    :header-rows: 1
@@ -146,117 +146,132 @@ The figures are from the RTL with the insertion predictor and the prefetch feedb
      - Full size (``make synth``)
      - Layout size (``make synth-small``)
    * - Cells
-     - 345,833
-     - 280,144
+     - 375,924
+     - 309,147
    * - Flops
-     - 65,934
-     - 59,671
+     - 72,772
+     - 67,149
    * - Latches
      - 0
      - 0
    * - Macros
-     - 345
-     - 111
+     - 377
+     - 143
    * - Area (um2)
-     - 870,128
-     - 143,961
+     - 883,107
+     - 157,203
    * - Worst slack (ps)
-     - -552
-     - -366
+     - -480
+     - -340
+   * - Total negative slack (ps)
+     - -90,515
+     - -37,760
    * - Layout estimate (ps)
-     - 65
-     - 5
+     - +7
+     - +9
 
-Worst slack of each unit, measured by ``make synth`` at full size, once on the tree before the
-changes described below and once after them. A path belongs to the unit of its endpoint. The
-layout size was not run again for these changes.
+Worst slack and failing endpoints of each unit. A path belongs to the unit of its endpoint. The
+first two columns are from ``make synth`` on the tree before the changes described below, and
+the others from ``make synth`` and ``make synth-small`` on the current RTL.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Worst slack before (ps)
+     - Before, full size (ps)
      - Failing before
-     - Worst slack after (ps)
-     - Failing after
+     - Full size (ps)
+     - Failing
+     - Layout size (ps)
+     - Failing
    * - u_ingress
-     - -39
-     - 13
-     - -159
-     - 2,518
+     - -85
+     - 118
+     - -107
+     - 31
+     - -73
+     - 28
    * - u_tag_pipe
-     - -158
-     - 153
-     - -176
-     - 157
+     - -159
+     - 56
+     - -305
+     - 84
+     - -340
+     - 85
    * - u_mshr_file
-     - -357
-     - 1,024
-     - -332
-     - 939
+     - +26
+     - 0
+     - +82
+     - 0
+     - +261
+     - 0
    * - u_data_banks
-     - -263
-     - 8,434
-     - -223
-     - 7,348
+     - +102
+     - 0
+     - +171
+     - 0
+     - +31
+     - 0
    * - u_wbb
-     - -272
-     - 1,431
-     - -552
-     - 1,675
+     - -126
+     - 189
+     - +184
+     - 0
+     - +134
+     - 0
    * - u_responses
-     - -117
-     - 244
-     - -239
-     - 1,074
+     - -237
+     - 904
+     - -480
+     - 219
+     - -231
+     - 128
    * - u_regs
-     - -117
-     - 39
-     - -45
-     - 6
-   * - whole slice
-     - -357
-     - 
-     - -552
-     - 
-   * - layout estimate
-     - -27
-     - 
-     - +65
-     - 
+     - +84
+     - 0
+     - +42
+     - 0
+     - +7
+     - 0
+   * - top
+     - +123
+     - 0
+     - +257
+     - 0
+     - +206
+     - 0
+   * - ports
+     - +389
+     - 0
+     - -39
+     - 1
+     - +194
+     - 0
 
-Nearly every remaining miss starts in the T3 decision of the tag pipeline, which takes most of
-the 2.35 ns cycle before its commands leave the pipeline. The worst paths end in the
-state that a command changes in the same cycle: the WBB entry age and free state, the tag
-pipeline's own T4 state word, the MSHR file's memory read register, the bank request queues and
-the ingress result register. The read tracker in the responses misses on a path of its own.
-These figures also move by a few hundred picoseconds from one run to the next on nearly the same
-RTL, because the synthesis tool relaxes the whole clock once one path misses it by far. A run of
-``make synth`` on RTL that differed only in when a WBB cancel releases the other entries of its
-line gave a worst slack of -319 ps and a layout estimate of -73 ps.
+The units keep the late decisions away from wide logic. Counters that T3 changes store the T3
+event in a register and count it one cycle later, while the limits are compared one cycle ahead
+for each value that the stored event can take. The MSHR file and the WBB apply their commands
+one cycle late and show the waiting command in their status, and the data banks drive their
+macros from registers in copies.
 
-The units keep the late T3 decision away from wide logic. The data banks drive their macros from
-registers in copies, as described above. Counters that T3 changes (partition occupancy, MSHR and
-WBB partition counts) store the T3 event in a register and count it one cycle later, while the
-limits are compared one cycle ahead for each value that the stored event can take, so T3 reads a
-registered bit. The MSHR file takes its commands from a register one cycle later and shows the
-waiting command in its status. The WBB writes its RAM and strobes one cycle after a command, reads
-its RAM for a read hit one cycle after the command, and sends its wake and free events from
-registers. The issue stage of the banks makes the unloaded read-hit latency 9 cycles.
+The changes measured above are these. The WBB keeps its pending RAM write and its all-strobes
+flag per entry in registers of their own, so the full flag that T3 reads comes from registers
+and the RAM write enable, which drives twelve macros, has no logic behind it. The drain launch
+is one-hot, and the age row and column of the free WBB entry are written in every cycle. The
+MSHR file keeps a one-hot MSHR select with every queued R beat. The ingress registers the issue
+eligibility of every entry but for its in-pipe bit, and writes the payload and the age row and
+column of its lowest free entry in every cycle, so the acceptance only steers the last mux in
+front of them. The read tracker takes its issue updates per entry from the one-hot pick, hands
+the head over by a compare of every entry's predecessor with the old head (and, for a bypass,
+with the line of every source), and works its allocation limits out ahead for every step of the
+counts.
 
-The bank queue entries are written with the request port in every cycle the queue has room,
-so the request valid from T3 only moves the pointers. The bank result mux takes its selects
-from registers of its own, so the path from a bank's result queue to the read tracker no longer
-waits for the fan-out of the 512-bit line mux, and the tracker hands the head of an ID chain to
-the entry whose predecessor is being bypassed by a compare in every entry instead of a 128-way
-mux. The MSHR file takes its fill beat from registered state only (see the MSHR file page), and
-every read of an MSHR, bank result queue or flop RAM entry selects by compare, so the synthesis
-lint no longer warns of reads past the end of these arrays.
-
-In the run after these changes most failing paths still start in T3 (``t3_op_r``) and end in
-state that a T3 command changes in the same cycle: the WBB entry state (-552 ps), the MSHR
-quota's promotion register and AR port register, and the bank result queue flags through the
-WBB's victim ready. Three paths of the units' own remain: the ingress result register to the
-wait state of the table entries (-159 ps, fan-out of the registered result), the read tracker's
-issue pick to its beat counts (-239 ps), and the register file's statistics (-45 ps). These are
-not fixed yet.
+The WBB, the MSHR file and the data banks now meet the clock in both sizes. The ingress met it
+with +97 ps and +152 ps in two earlier ``make synth`` runs with the same ingress RTL, and
+misses in the run above on the acceptance path, from the AR user bits through the partition
+check to the tail bits and the wait state. The same path ends at ARREADY in the ``ports`` group.
+The responses miss on the bypass decision: the offered line's head bit, looked up by its tracker
+index, and the source pick reach the head bits of all 128 tracker entries at the end of the
+cycle. The tag pipeline misses in its own T3 choice. These are not fixed yet. The synthesis tool
+relaxes the whole clock once one path misses it by far, so the slack of a unit moves by up to
+about 200 ps from one run to the next on nearly the same RTL.
