@@ -303,6 +303,7 @@ module crl_read_tracker
   logic                   free_left;
   logic [            4:0] free_beyond;
   logic [            2:0] step;
+  logic                   free_ahead;
 
   // Held count compares, from registers
   always_comb begin
@@ -357,6 +358,7 @@ module crl_read_tracker
     // Free entries left after the cycle, and the free count step net of the unmet sum step
     free_left = free_up || (free_down ? free_count_r != COUNT_W'(1) : free_count_r != '0);
     step = 3'd2 + 3'(free_up) + 3'(unmet_down) - 3'(free_down) - 3'(unmet_up);
+    free_ahead = (free_beyond & (5'b1 << step)) != '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -370,7 +372,7 @@ module crl_read_tracker
       unmet_sum_r  <= unmet_sum_nxt;
       for (int p = 0; p < PARTS; p++) begin
         held_r[p]    <= held_nxt[p];
-        part_ok_r[p] <= free_left && (held_below_nxt[p] || free_beyond[step]);
+        part_ok_r[p] <= free_left && (held_below_nxt[p] || free_ahead);
       end
     end
   end
