@@ -137,7 +137,7 @@ Results
 
 Slacks are from the synthesis timer (ideal clock, wires estimated by fan-out) and the layout
 estimate from the synthesis tool's model of placement and clock tree. Negative numbers are misses.
-Both columns were measured on the same RTL, the current one.
+Both columns were measured on the same RTL. It differs from the current one only in the read tracker, whose limit compare is now selected one-hot instead of by index, and neither run was repeated after that change.
 
 .. list-table::
    :header-rows: 1
