@@ -25,12 +25,13 @@ module crl_read_tracker
     output part_t                      o_lookup_part [LOOKUPS],
 
     // Data and prefetch completion
-    input logic         i_data_valid,
-    input tracker_idx_t i_data_tracker,
-    input logic         i_data_error,
-    input logic         i_data_bypass,
-    input logic         i_prefetch_ack_valid,
-    input tracker_idx_t i_prefetch_ack,
+    input logic                       i_data_valid,
+    input tracker_idx_t               i_data_tracker,
+    input logic                       i_data_error,
+    input logic                       i_data_bypass,
+    input logic         [LOOKUPS-1:0] i_bypass_lookup,
+    input logic                       i_prefetch_ack_valid,
+    input tracker_idx_t               i_prefetch_ack,
 
     // Beat issue into the R path
     input  logic         i_issue_enable,
@@ -111,7 +112,6 @@ module crl_read_tracker
   axi_id_t                        id_r          [ENTRIES];
   part_t                          part_r        [ENTRIES];
   logic         [      LEN_W-1:0] beats_r       [ENTRIES];
-  tracker_idx_t                   next_r        [ENTRIES];
   tracker_idx_t                   prev_r        [ENTRIES];
 
   // Allocation limits
@@ -140,16 +140,14 @@ module crl_read_tracker
   end
 
   // Issue pick
-  entry_mask_t              eligible;
-  entry_mask_t              eligible_upper;
-  entry_mask_t              issue_onehot;
-  logic                     issue_fire;
-  logic                     issue_last;
-  logic                     issue_linked;
-  axi_id_t                  issue_id;
-  part_t                    issue_part;
-  logic         [LEN_W-1:0] issue_beats;
-  tracker_idx_t             issue_next;
+  entry_mask_t eligible;
+  entry_mask_t eligible_upper;
+  entry_mask_t issue_onehot;
+  entry_mask_t issue_going;
+  logic        issue_fire;
+  logic        issue_last;
+  axi_id_t     issue_id;
+  part_t       issue_part;
 
   always_comb begin
     eligible       = valid_r & head_r & ready_r & ~issued_r;
@@ -157,17 +155,13 @@ module crl_read_tracker
     issue_onehot   = (eligible_upper != '0) ? lowest_set(eligible_upper) : lowest_set(eligible);
     issue_fire     = i_issue_enable && (eligible != '0);
     issue_last     = |(issue_onehot & last_r);
-    issue_linked   = |(issue_onehot & linked_r);
+    issue_going    = i_issue_enable ? issue_onehot : '0;
 
     issue_id       = '0;
     issue_part     = '0;
-    issue_beats    = '0;
-    issue_next     = '0;
     for (int e = 0; e < ENTRIES; e++) begin
       issue_id |= issue_onehot[e] ? id_r[e] : '0;
       issue_part |= issue_onehot[e] ? part_r[e] : '0;
-      issue_beats |= issue_onehot[e] ? beats_r[e] : '0;
-      issue_next |= issue_onehot[e] ? next_r[e] : '0;
     end
   end
 
@@ -191,34 +185,53 @@ module crl_read_tracker
     ack_onehot     = i_prefetch_ack_valid ? entry_mask_t'(1) << i_prefetch_ack : '0;
     release_onehot = i_free_valid ? entry_mask_t'(1) << i_free_index : '0;
     bypass_onehot  = i_data_bypass ? data_onehot : '0;
-    issued_onehot  = (issue_fire && issue_last) ? issue_onehot : '0;
+    issued_onehot  = issue_going & last_r;
+  end
+
+  // Single beat left, for the last_r update of a multi-beat issue
+  entry_mask_t beats_one;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) beats_one[e] = beats_r[e] == LEN_W'(1);
   end
 
   // Chain tail of the new ID. At most one entry per ID is valid, not issued and not linked.
   entry_mask_t tail_hit;
+  entry_mask_t tail_link;
   logic        alloc_link;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       tail_hit[e] = valid_r[e] && !issued_r[e] && !linked_r[e] && (id_r[e] == i_alloc.id);
     end
-    alloc_link = i_alloc_valid && ((tail_hit & ~issued_onehot & ~bypass_onehot) != '0);
+    tail_link  = i_alloc_valid ? tail_hit & ~issued_onehot & ~bypass_onehot : '0;
+    alloc_link = tail_link != '0;
   end
 
   // Head hand-over
-  // A bypassed entry hands the head to the entry whose predecessor it is. Every entry that is
-  // valid and not a head has a predecessor, so each compares its own prev_r with the arriving
-  // tracker, and the late data index does not pass a 128-way mux of next_r.
+  // A bypassed or finished head hands the head to the entry whose predecessor it is. Every
+  // entry that is valid and not a head has a predecessor, so each compares its own prev_r with
+  // the old head, and neither the data index nor the issue pick passes a 128-way mux of
+  // next_r. The compare is made with the line of every source, because the source pick comes
+  // too late for it.
   entry_mask_t  pass_onehot;
-  entry_mask_t  bypass_pass;
+  entry_mask_t  lookup_pass      [LOOKUPS];
+  entry_mask_t  issue_pass;
+  logic         issue_hands_over;
   tracker_idx_t tail_index;
 
   always_comb begin
+    issue_hands_over = (issued_onehot & linked_r) != '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      bypass_pass[e] = valid_r[e] && !head_r[e] && (prev_r[e] == i_data_tracker);
+      for (int k = 0; k < LOOKUPS; k++) begin
+        lookup_pass[k][e] = valid_r[e] && !head_r[e] && (prev_r[e] == i_lookup_index[k]);
+      end
+      issue_pass[e] = valid_r[e] && !head_r[e] && (prev_r[e] == o_issue_index);
     end
-    pass_onehot = i_data_bypass ? bypass_pass : '0;
-    if (issue_fire && issue_last && issue_linked) pass_onehot |= entry_mask_t'(1) << issue_next;
+    pass_onehot = issue_hands_over ? issue_pass : '0;
+    for (int k = 0; k < LOOKUPS; k++) begin
+      if (i_bypass_lookup[k]) pass_onehot |= lookup_pass[k];
+    end
     tail_index = index_of(tail_hit);
   end
 
@@ -244,12 +257,12 @@ module crl_read_tracker
       error_r <= (error_r & ~(alloc_onehot | data_onehot | ack_onehot)) |
           (i_alloc.error ? alloc_onehot : '0) | (i_data_error ? data_onehot : '0);
       issued_r <= (issued_r & ~alloc_onehot) | bypass_onehot | issued_onehot;
-      linked_r <= (linked_r & ~alloc_onehot) | (alloc_link ? tail_hit : '0);
+      linked_r <= (linked_r & ~alloc_onehot) | tail_link;
 
       // Single-beat reads start on their last beat, error bursts when one beat is left
       last_r <= (last_r & ~alloc_onehot) |
           ((!i_alloc.error || i_alloc.len == '0) ? alloc_onehot : '0) |
-          ((issue_fire && !issue_last && issue_beats == LEN_W'(1)) ? issue_onehot : '0);
+          (issue_going & ~last_r & beats_one);
 
       if (issue_fire) rotate_mask_r <= above(issue_onehot);
     end
@@ -263,35 +276,89 @@ module crl_read_tracker
         part_r[e]  <= i_alloc.part;
         beats_r[e] <= i_alloc.error ? i_alloc.len : '0;
       end
-      if (issue_fire && !issue_last && issue_onehot[e]) beats_r[e] <= issue_beats - 1'b1;
-      // A tail that is issued or bypassed in this cycle is not linked, and its next_r is unused
-      if (i_alloc_valid && tail_hit[e]) next_r[e] <= o_free_index;
+      if (issue_going[e] && !last_r[e]) beats_r[e] <= beats_r[e] - 1'b1;
       if (alloc_onehot[e]) prev_r[e] <= tail_index;
     end
   end
 
   // Allocation limits, registered from the counts of the next cycle so that ARREADY does not
-  // wait for the sum over the partitions
-  logic [PARTS-1:0] alloc_part;
-  logic [PARTS-1:0] release_part;
-  logic [COUNT_W-1:0] held_nxt[PARTS];
-  logic [COUNT_W-1:0] free_count_nxt;
+  // wait for the sum over the partitions. The allocation and the release are decided late in
+  // the cycle, so every count and compare is worked out ahead for each step it can take, and
+  // the events only pick among the results.
+  logic [      PARTS-1:0] alloc_part;
+  logic [      PARTS-1:0] release_part;
+  logic [      PARTS-1:0] part_up;
+  logic [      PARTS-1:0] part_down;
+  logic [      PARTS-1:0] held_below;
+  logic [      PARTS-1:0] held_below_up;
+  logic [      PARTS-1:0] held_at_most;
+  logic [      PARTS-1:0] held_below_nxt;
+  logic [    COUNT_W-1:0] held_nxt       [PARTS];
+  logic [    COUNT_W-1:0] free_count_nxt;
   logic [UNMET_SUM_W-1:0] unmet_sum_nxt;
-  logic unmet_down;
-  logic unmet_up;
+  logic                   unmet_down;
+  logic                   unmet_up;
+  logic                   free_up;
+  logic                   free_down;
+  logic                   free_left;
+  logic [            4:0] free_beyond;
+  logic [            2:0] step;
+  logic                   free_ahead;
+
+  // Held count compares, from registers
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      held_below[p]    = held_r[p] < PART_MIN;
+      held_below_up[p] = held_r[p] < PART_MIN - 1'b1;
+      held_at_most[p]  = held_r[p] <= PART_MIN;
+    end
+  end
+
+  // Free count against the unmet sum, for a net step of -2 to +2 stored with an offset of two
+  always_comb begin
+    for (int k = 0; k < 5; k++) begin
+      free_beyond[k] = (COMPARE_W + 1)'(free_count_r) + (COMPARE_W + 1)'(k) >
+          (COMPARE_W + 1)'(unmet_sum_r) + (COMPARE_W + 1)'(2);
+    end
+  end
 
   always_comb begin
-    unmet_down = 1'b0;
-    unmet_up   = 1'b0;
     for (int p = 0; p < PARTS; p++) begin
-      alloc_part[p] = i_alloc_valid && (i_alloc.part == part_t'(p));
+      alloc_part[p]   = i_alloc_valid && (i_alloc.part == part_t'(p));
       release_part[p] = i_free_valid && (i_free_part == part_t'(p));
-      held_nxt[p] = held_r[p] + COUNT_W'(alloc_part[p]) - COUNT_W'(release_part[p]);
-      if (alloc_part[p] && !release_part[p] && held_r[p] < PART_MIN) unmet_down = 1'b1;
-      if (release_part[p] && !alloc_part[p] && held_r[p] <= PART_MIN) unmet_up = 1'b1;
     end
-    free_count_nxt = free_count_r + COUNT_W'(i_free_valid) - COUNT_W'(i_alloc_valid);
-    unmet_sum_nxt  = unmet_sum_r + UNMET_SUM_W'(unmet_up) - UNMET_SUM_W'(unmet_down);
+    part_up    = alloc_part & ~release_part;
+    part_down  = release_part & ~alloc_part;
+    unmet_down = (part_up & held_below) != '0;
+    unmet_up   = (part_down & held_at_most) != '0;
+    free_up    = i_free_valid && !i_alloc_valid;
+    free_down  = i_alloc_valid && !i_free_valid;
+
+    for (int p = 0; p < PARTS; p++) begin
+      if (part_up[p]) begin
+        held_nxt[p]       = held_r[p] + 1'b1;
+        held_below_nxt[p] = held_below_up[p];
+      end else if (part_down[p]) begin
+        held_nxt[p]       = held_r[p] - 1'b1;
+        held_below_nxt[p] = held_at_most[p];
+      end else begin
+        held_nxt[p]       = held_r[p];
+        held_below_nxt[p] = held_below[p];
+      end
+    end
+
+    if (free_up) free_count_nxt = free_count_r + 1'b1;
+    else if (free_down) free_count_nxt = free_count_r - 1'b1;
+    else free_count_nxt = free_count_r;
+
+    if (unmet_up && !unmet_down) unmet_sum_nxt = unmet_sum_r + 1'b1;
+    else if (unmet_down && !unmet_up) unmet_sum_nxt = unmet_sum_r - 1'b1;
+    else unmet_sum_nxt = unmet_sum_r;
+
+    // Free entries left after the cycle, and the free count step net of the unmet sum step
+    free_left = free_up || (free_down ? free_count_r != COUNT_W'(1) : free_count_r != '0);
+    step = 3'd2 + 3'(free_up) + 3'(unmet_down) - 3'(free_down) - 3'(unmet_up);
+    free_ahead = (free_beyond & (5'b1 << step)) != '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -304,9 +371,8 @@ module crl_read_tracker
       free_count_r <= free_count_nxt;
       unmet_sum_r  <= unmet_sum_nxt;
       for (int p = 0; p < PARTS; p++) begin
-        held_r[p] <= held_nxt[p];
-        part_ok_r[p] <= (free_count_nxt != '0) &&
-            ((held_nxt[p] < PART_MIN) || (COMPARE_W'(free_count_nxt) > COMPARE_W'(unmet_sum_nxt)));
+        held_r[p]    <= held_nxt[p];
+        part_ok_r[p] <= free_left && (held_below_nxt[p] || free_ahead);
       end
     end
   end
@@ -324,7 +390,19 @@ module crl_read_tracker
   logic         [UNMET_SUM_W-1:0] unmet_sum_check;
   logic         [      PARTS-1:0] part_ok_check;
 
+  // Successor and beat count of the picked entry, kept for the checks only
+  tracker_idx_t                   next_r               [ENTRIES];
+  logic         [      LEN_W-1:0] issue_beats;
+
   assign issue_index = o_issue_index;
+  assign issue_beats = beats_r[issue_index];
+
+  // A tail that is issued or bypassed in this cycle is not linked, and its next_r is unused
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (i_alloc_valid && tail_hit[e]) next_r[e] <= o_free_index;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) alloc_count_r <= '0;
@@ -396,10 +474,22 @@ module crl_read_tracker
   )));
   a_issue_in_id_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_fire |-> !issue_older_pending);
-  a_bypass_successor :
+  a_bypass_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      i_bypass_lookup
+  ) && i_data_bypass == (i_bypass_lookup != '0));
+  for (genvar k = 0; k < LOOKUPS; k++) begin : g_bypass_checks
+    a_bypass_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_bypass_lookup[k] |-> i_lookup_index[k] == i_data_tracker);
+    a_bypass_successor :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_bypass_lookup[k] |-> lookup_pass[k] == (linked_r[i_data_tracker] ?
+            entry_mask_t'(1) << next_r[i_data_tracker] : '0));
+  end
+  a_issue_successor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_data_bypass |-> bypass_pass == (linked_r[i_data_tracker] ?
-          entry_mask_t'(1) << next_r[i_data_tracker] : '0));
+      issue_hands_over |-> issue_pass == entry_mask_t'(1) << next_r[issue_index]);
   a_bypass_in_id_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_data_bypass |-> !bypass_older_pending);
 `endif
