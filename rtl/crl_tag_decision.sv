@@ -80,6 +80,7 @@ module crl_tag_decision
     output logic         o_result_valid,
     output t3_result_t   o_result,
     output logic         o_replay_event,
+    output logic         o_maint_blocked,
     output logic         o_prefetch_ack_valid,
     output tracker_idx_t o_prefetch_ack_tracker,
     output logic         o_mshr_cmd_valid,
@@ -399,6 +400,7 @@ module crl_tag_decision
 
   // Commands of T3, from the outcome or from a maintenance op
   assign o_replay_event = outcome_replay_event || maint_replay_event;
+  assign o_maint_blocked = maint_replay_event;
   assign o_wbb_cmd_valid = outcome_wbb_cmd_valid || maint_wbb_cmd_valid;
   assign o_wbb_cmd = t3_maint_r ? maint_wbb_cmd : outcome_wbb_cmd;
   assign o_bank_req_valid = outcome_bank_req_valid || maint_bank_req_valid;

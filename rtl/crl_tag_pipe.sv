@@ -110,6 +110,9 @@ module crl_tag_pipe
   logic                         t0_internal;
   logic                         t0_maint;
   logic                         maint_wait_r;
+  logic                         maint_blocked;
+  logic                         maint_alone_r;
+  logic                         pipe_empty;
   issue_op_t                    t0_op;
   pipe_set_t                    t0_set;
   logic                         inval_wait_r;
@@ -259,12 +262,14 @@ module crl_tag_pipe
   // read, keeps the T0 slot behind it empty. A waiting internal or maintenance op holds the
   // grant low for one cycle, so it gets the slot after next, and a maintenance op takes turns
   // with ingress.
-  assign o_grant = init_done && !inval_wait_r && !maint_wait_r && !t3_may_write_tag;
+  assign o_grant = init_done && !inval_wait_r && !maint_wait_r && !t3_may_write_tag &&
+      !maint_alone_r;
 
   // Internal and maintenance ops take any T0 slot that ingress left empty and no tag write
   // occupies
-  assign t0_internal = i_inval_valid && init_done && !i_issue_valid && !t4_tag_we;
-  assign t0_maint = i_maint_valid && init_done && !i_issue_valid && !t4_tag_we && !i_inval_valid;
+  assign t0_internal = i_inval_valid && init_done && !i_issue_valid && !t4_tag_we && !maint_alone_r;
+  assign t0_maint = i_maint_valid && init_done && !i_issue_valid && !t4_tag_we &&
+      (maint_alone_r ? pipe_empty : !i_inval_valid);
   assign t0_valid = i_issue_valid || t0_internal || t0_maint;
   assign o_inval_ready = t0_internal;
   assign o_maint_grant = t0_maint;
@@ -278,6 +283,21 @@ module crl_tag_pipe
   end
 
   assign t0_set = set_of(t0_op.line);
+
+  // A maintenance op that met a change of its set by the op ahead goes round again alone. We stop
+  // the grant and send it once nothing is left ahead of it, because a steady stream of ops to a
+  // busy set would otherwise replay it on every visit.
+  assign pipe_empty = !t1_valid_r && !t2_valid_r && !t3_valid && !t4_tag_we && !t4_state_we;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      maint_alone_r <= 1'b0;
+    end else if (maint_blocked) begin
+      maint_alone_r <= 1'b1;
+    end else if (t0_maint) begin
+      maint_alone_r <= 1'b0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -464,6 +484,7 @@ module crl_tag_pipe
       .o_result_valid        (o_result_valid),
       .o_result              (o_result),
       .o_replay_event        (o_replay_event),
+      .o_maint_blocked       (maint_blocked),
       .o_prefetch_ack_valid  (o_prefetch_ack_valid),
       .o_prefetch_ack_tracker(o_prefetch_ack_tracker),
       .o_mshr_cmd_valid      (o_mshr_cmd_valid),
@@ -547,5 +568,12 @@ module crl_tag_pipe
 
   a_grant_returns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_done |-> ##[0:16] o_grant);
+
+  a_alone_with_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_alone_r |-> i_maint_valid);
+
+  a_alone_maint_not_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      t0_maint && maint_alone_r |-> ##3 !maint_blocked);
 
 endmodule
