@@ -197,6 +197,20 @@ def sample_join_outcome(kind):
     pass
 
 
+MAINT_COMMANDS = [f"{op} {scope}" for op in ("clean", "invalidate", "flush") for scope in ("line", "partition", "slice")]
+MAINT_CASES = ["refused while busy", "refused for scope 3", "refused during init walk", "DONE interrupt", "join release"]
+
+
+@CoverPoint("top.maint.command", xf=lambda op, scope: f"{op} {scope}", bins=MAINT_COMMANDS)
+def sample_maint_command(op, scope):
+    pass
+
+
+@CoverPoint("top.maint.case", xf=lambda case: case, bins=MAINT_CASES)
+def sample_maint(case):
+    pass
+
+
 def export(directory):
     directory.mkdir(parents=True, exist_ok=True)
     coverage_db.export_to_yaml(str(directory / "coverage.yml"))

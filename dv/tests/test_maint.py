@@ -6,6 +6,7 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
+import crl_cov
 from crl_env import FULL_STRB, LINE_BYTES, OKAY, Env, Scoreboard, first_difference, random_line_data, user_bits
 from crl_maint_model import (OP_CLEAN, OP_FLUSH, OP_INVALIDATE, REG_MAINT_CMD, REG_MAINT_STATUS,
                              REG_MAINT_TARGET, SCOPE_LINE, SCOPE_PARTITION, SCOPE_SLICE, STATUS_BUSY,
@@ -163,6 +164,7 @@ async def wait_done(env, run, limit, on_done=None):
     env.model.maint.complete()
     await expect_reg(env, REG_MAINT_STATUS, f"after the {run.name}: ")
     await expect_reg(env, REG_MAINT_CMD, f"after the {run.name}: ")
+    crl_cov.sample_maint_command(OP_NAMES[run.op], SCOPE_NAMES[run.scope])
 
 
 async def run_idle(env, op, scope, set_index=0, way=0, part=0):
@@ -291,6 +293,7 @@ async def test_maint_registers(dut):
         await reg_write(env, REG_MAINT_CMD, command_value(op, 3))
         await expect_reg(env, REG_MAINT_STATUS, f"scope 3 op {op}: ")
         await expect_reg(env, REG_MAINT_CMD, f"scope 3 op {op}: ")
+        crl_cov.sample_maint("refused for scope 3")
     for value, strb in ((STATUS_REFUSED, 0xE), (STATUS_DONE | STATUS_BUSY, 0xF), (STATUS_REFUSED, 0xF)):
         await reg_write(env, REG_MAINT_STATUS, value, strb)
         await expect_reg(env, REG_MAINT_STATUS, f"MAINT_STATUS write {value:#x} strobes {strb:#x}: ")
@@ -309,11 +312,13 @@ async def test_maint_registers(dut):
     await reg_write(env, REG_MAINT_CMD, command_value(OP_FLUSH, SCOPE_PARTITION))
     await expect_reg(env, REG_MAINT_STATUS, "second start while busy: ")
     await expect_reg(env, REG_MAINT_CMD, "second start while busy: ")
+    crl_cov.sample_maint("refused while busy")
     await reg_write(env, REG_MAINT_STATUS, STATUS_BUSY | STATUS_REFUSED)
     await expect_reg(env, REG_MAINT_STATUS, "BUSY written while busy: ")
     await check_irq(env, "command running")
     await wait_done(env, run, walk_limit(env))
     await check_irq(env, "DONE with IRQ_ENABLE.MAINT_DONE set")
+    crl_cov.sample_maint("DONE interrupt")
 
     await reg_write(env, REG_IRQ_ENABLE, 0x3)
     await check_irq(env, "DONE with IRQ_ENABLE.MAINT_DONE clear")
@@ -730,6 +735,7 @@ async def join_release(dut, seed):
     occupancy = await reg_read(env, 0x400 + PART_STRIDE * join_part + 0x10)
     if occupancy:
         env.fail(f"join partition occupancy {occupancy} after its release")
+    crl_cov.sample_maint("join release")
     await read_all_racing(env, joined + ordinary + newcomers + others)
     env.finish()
 
@@ -945,6 +951,7 @@ async def test_dr13_start_during_init_walk(dut):
     while not await reg_read(env, 0x00C) & 1:
         await expect_reg(env, REG_MAINT_STATUS, "during the init walk: ")
         await expect_reg(env, REG_MAINT_CMD, "during the init walk: ")
+        crl_cov.sample_maint("refused during init walk")
         polls += 1
         if not retried and env.cycle - env.reset_release_cycle > env.build.sets // 2:
             await reg_write(env, REG_MAINT_CMD, command_value(OP_CLEAN, SCOPE_PARTITION))
@@ -962,6 +969,7 @@ async def test_dr13_start_during_init_walk(dut):
     await expect_reg(env, REG_MAINT_STATUS, "flush after the init walk: ")
     await reg_write(env, REG_MAINT_CMD, command_value(OP_INVALIDATE, SCOPE_SLICE))
     await expect_reg(env, REG_MAINT_STATUS, "start while busy: ")
+    crl_cov.sample_maint("refused while busy")
     await wait_done(env, run, walk_limit(env))
     await env.quiesce()
     check_writes(env, run)
