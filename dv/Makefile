@@ -92,6 +92,9 @@ COCOTB_LIB_DIR := $(shell $(PYTHON) -m cocotb_tools.config --lib-dir)
 COCOTB_SHARE := $(shell $(PYTHON) -m cocotb_tools.config --share)
 VL_GPI_USERS := $(shell $(PYTHON) -m cocotb_tools.config --libpython);$(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point)
 VL_PYTHON := $(shell $(PYTHON) -c 'import sys; print(sys.executable)')
+# The coverage models run slower than the simulator. Until the tag pipeline takes maintenance
+# ops, every maintenance test waits out its walk limit, and test_maint takes about 20 minutes.
+VL_RUN_TIMEOUT ?= 1800
 VL_FLAGS := --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps --assert \
 	--coverage-line --coverage-user --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
 
@@ -116,7 +119,7 @@ $(BUILD)/tb-verilator/$(1)/$(2)/results.xml: $(BUILD)/tb-verilator/$(1)/obj/Vtop
 	@cd $$(@D) && $(call sim_env,$(1),$(2)) CRL_RESULTS_DIR=$$(@D) COCOTB_RESULTS_FILE=$$@ \
 		PYGPI_PYTHON_BIN=$(VL_PYTHON) \
 		GPI_USERS='$(VL_GPI_USERS)' \
-		timeout $(RUN_TIMEOUT) $$< +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+		timeout $(VL_RUN_TIMEOUT) $$< +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 		+verilator+coverage+file+$$(@D)/coverage.dat > sim.log 2>&1; echo $$$$? > sim.rc
 endef
 $(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(eval $(call verilator_run,$(b),$(m)))))
@@ -131,5 +134,5 @@ coverage:
 	@status=0; \
 	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) test-verilator || status=1; \
 	$(PYTHON) $(ROOT)/dv/coverage/coverage.py --rtl $(RTL_DIR) --exclusions $(COVERAGE_EXCLUSIONS) \
-		--out $(COVERAGE_DIR) $(dir $(VL_RUNS)) || status=1; \
+		--known $(TESTS_DIR)/known_failures.txt --out $(COVERAGE_DIR) $(dir $(VL_RUNS)) || status=1; \
 	test $$status -eq 0

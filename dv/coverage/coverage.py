@@ -11,7 +11,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests"))
 
-from summary import merge_coverage  # noqa: E402
+from summary import merge_coverage, read_known  # noqa: E402
 
 # Arms of if/else, case and ?: in the lcov output. Other BRDA kinds are further
 # blocks on one line, which the line count already holds.
@@ -83,13 +83,17 @@ class RtlExclusion(Exclusion):
 
 
 class BinExclusion(Exclusion):
+    """An empty bin, for good or only while the tests that fill it are known failures."""
+
     def __init__(self, number, target, reason):
         super().__init__(number, target, reason)
+        target, _, tests = target.partition(" while ")
         point, separator, name = target.partition("=")
         if not separator:
             raise ValueError(f"exclusion line {number}: cover bin '{target}' needs POINT=BIN")
         self.point = point.strip()
         self.bin = name.strip()
+        self.tests = tests.split()
 
 
 def read_exclusions(path):
@@ -141,6 +145,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--rtl", required=True, help="RTL folder whose files are measured")
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--known", required=True, help="known failures of the top-level tests")
     parser.add_argument("--out", required=True)
     parser.add_argument("--goal", type=float, default=90.0)
     parser.add_argument("runs", nargs="+", help="run folders, each with coverage.dat and coverage.yml")
@@ -174,6 +179,13 @@ def main():
                    capture_output=True, text=True)
 
     rtl_exclusions, bin_exclusions = read_exclusions(args.exclusions)
+    if not Path(args.known).exists():
+        problems.append(f"no known failures list: {args.known}")
+    known = read_known(args.known)
+    for exclusion in bin_exclusions:
+        for test in exclusion.tests:
+            if test not in known:
+                problems.append(f"exclusion {exclusion} waits for {test}, which is not a known failure")
 
     # Lines and branches per RTL file
     rows = []
