@@ -166,6 +166,11 @@ def sample_level_rule(rule):
     pass
 
 
+@CoverPoint("top.feedback.limit", xf=lambda case: case, bins=["step up at maximum", "step down at minimum"])
+def sample_feedback_limit(case):
+    pass
+
+
 JOIN_CASES = [
     "join build allocation",
     "join build evicts ordinary line",

@@ -9,6 +9,7 @@ import crl_cov
 from crl_env import FULL_STRB, OKAY, Env, random_line_data, user_bits
 from crl_serial import _resp, check_counters, serial_op
 from test_random import build_pool, random_traffic, read_back
+from test_feedback import LEVEL_MAX, Intervals, Sideband, core_user, program, set_lines
 
 PART_CONFIG = 0x200
 PART_STRIDE = 0x20
@@ -347,4 +348,37 @@ async def test_read_behind_partial_noalloc_write(dut):
     pause_writes(env, False)
     await env.wait_request(reader)
     await env.drain()
+    env.finish()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_feedback_levels_held_at_limits(dut):
+    env = Env(dut)
+    await env.start()
+    sideband = Sideband(env)
+    accurate, useless = 6, 7
+    cores = [accurate, useless]
+
+    # Levels start at the maximum, which is also the minimum here. A zero late threshold lets
+    # the accurate core step up, and a zero pollution threshold makes the other core step down.
+    await program(env, accuracy_low=0, accuracy_high=50, late_high=0, pollution_high=0, min_level=LEVEL_MAX)
+    intervals = Intervals(env, sideband, 4000, cores)
+    await intervals.begin()
+    tag = 0x900
+    for step in range(3):
+        used, unused = set_lines(env, 90 + step, (tag, tag + 1))
+        tag += 2
+        await intervals.op(serial_op, env, "read", used, user=core_user(accurate, prefetch=True))
+        await intervals.op(serial_op, env, "read", used, user=core_user(accurate))
+        await intervals.op(serial_op, env, "read", unused, user=core_user(useless, prefetch=True))
+    await intervals.close()
+
+    if env.build.feedback:
+        rules = env.model.feedback_unit.rules
+        if (rules[accurate], rules[useless]) != ("step up", "step down"):
+            env.fail(f"model: rules {rules[accurate]} and {rules[useless]}, the case needs a step up and a step down")
+        if env.model.feedback_unit.levels[accurate] != LEVEL_MAX or env.model.feedback_unit.levels[useless] != LEVEL_MAX:
+            env.fail("model: a level left the maximum")
+        crl_cov.sample_feedback_limit("step up at maximum")
+        crl_cov.sample_feedback_limit("step down at minimum")
     env.finish()
