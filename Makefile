@@ -19,7 +19,7 @@ ELAB_TARGETS := $(BUILDS:%=elab-%)
 
 .PHONY: ci lint elab test coverage model mutants synth synth-small clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
-ci: lint test elab formal
+ci: lint test elab formal coverage
 
 lint: $(LINT_TARGETS)
 

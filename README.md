@@ -70,8 +70,8 @@ slice.
 
 ## Using the repository
 
-The test command is `make ci`, which runs lint, the unit and top-level tests, the synthesis lint and
-the bounded proofs.
+The test command is `make ci`, which runs lint, the unit and top-level tests, the synthesis lint, the
+bounded proofs and the coverage measurement.
 CI runs `.ci/run`, which installs the Python packages into a virtual environment under `build/` and then
 calls `make ci`.
 
