@@ -291,9 +291,27 @@ The target fails when any of these holds:
 * a run left no coverage data or no cover point data, an exclusion matches nothing, or the
   tracefile holds a line that the script cannot read
 
+``make ci`` runs the target after lint, the tests, the synthesis lint and the proofs. Each Verilator
+run may take 30 minutes (``VL_RUN_TIMEOUT``), twice the simulator's limit, because the coverage
+models run slower and the maintenance tests wait out their walk limit until the tag pipeline takes
+maintenance ops.
+
 The report goes to ``build/coverage/report.txt`` (``COVERAGE_DIR`` moves it). It lists every file,
 every missed line and branch arm with its source text, the cover points and the exclusions that
 were applied. The merged tracefile and sources annotated with their counts are placed beside it.
+
+Cover points
+~~~~~~~~~~~~
+
+The test plan's cover points are sampled by the tests that reach each case, after the checks of
+that case have passed, so a failing test leaves its bin empty. The maintenance points are sampled
+by ``test_maint``. ``top.maint.command`` has one bin for every OP and SCOPE, filled when DONE has
+been seen and MAINT_STATUS and MAINT_CMD match the model. ``top.maint.case`` holds the refusals
+(while busy, for SCOPE 3 and during the init walk), the DONE interrupt and the release of the join
+partition by a flush. The predictor's distant insertion is ``top.predictor.insertion_rrpv``, and
+the feedback level rules (step up, step down, low accuracy to the minimum) are
+``top.feedback.level_rule``. ``top.feedback.limit`` holds a step up at the maximum and a step down
+at the minimum, where the level stays.
 
 Exclusions
 ~~~~~~~~~~
@@ -318,6 +336,41 @@ from the ports of a correct design.
      - The wait kind is a 3-bit enum with all eight values listed.
    * - ``crl_regs.sv``, ``default`` arm of the partition register write
      - A write to a reserved partition word gets PSLVERR and never reaches the write.
+   * - ``crl_regs.sv``, ``default`` arm of the feedback count read
+     - The count word is two address bits, and all four values are listed.
+   * - ``crl_regs.sv``, ``default`` arm of the feedback settings write
+     - A write to a settings word above FB_MIN_LEVEL gets PSLVERR and never reaches the write.
+   * - ``crl_pkg.sv``, the join and stash arms of ``alloc_part_of``
+     - Verilator counts no arm that ends in a ``return``. The merged counts enter the function
+       16,037,532 times and take the else of the join test 15,969,816 times, so the join arm ran
+       67,716 times but reads zero. The join and stash tests check the owner these arms return.
+
+A bin can also be excluded only while the tests that fill it fail, written as
+``bin POINT=BIN while TEST...``. The script fails when a named test is no longer listed in
+``dv/tests/known_failures.txt``, and, like any other exclusion, when the bin is no longer empty.
+Every such exclusion holds a bin that only a maintenance command can fill, and goes once commands
+complete.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Bins
+     - Filled by (known failures)
+   * - ``top.maint.command``, every OP and SCOPE
+     - ``test_maint.test_clean_idle``, ``test_invalidate_idle`` and ``test_flush_idle``, and
+       ``test_maint_registers`` for three of them
+   * - ``top.maint.case``, DONE interrupt
+     - ``test_maint.test_maint_registers``
+   * - ``top.maint.case``, join release
+     - ``test_maint.test_dr5_join_release_full_set``
+   * - ``top.review.case``, TP-2 maintenance clean
+     - ``test_review.test_tp2_write_hit_ahead_of_maintenance_clean``
+
+One bin is excluded for good without being shown unreachable. ``TP-1 distance 1`` of
+``top.review.case`` stays empty because, on this RTL, the miss one cycle behind the write hit
+takes another way (see Known issues, Verification gaps). The TP-1 test still checks the data at
+that distance. The exclusion should be revisited whenever the victim choice changes.
 
 Tests for coverage
 ~~~~~~~~~~~~~~~~~~
@@ -353,6 +406,9 @@ the reference model. They run on the default and lean builds.
      - Random traffic in which two of four partitions allocate nowhere
    * - ``test_coverage_corners.test_read_behind_partial_noalloc_write``
      - A read of a line whose partial noalloc write is still in the WBB
+   * - ``test_coverage_corners.test_feedback_levels_held_at_limits``
+     - A step up at the maximum level and a step down at the minimum, both held, checked against
+       the model's levels and the throttle sideband
 
 The last two failed when they were written: a read of a line whose partial noalloc write waited
 in the WBB got the entry's bytes, with stale data where the strobes were clear, although the
@@ -362,94 +418,60 @@ both tests pass.
 Results
 ~~~~~~~
 
-On the landed tree ``make coverage`` measured 98.9% of lines (2,167 of 2,190) and 98.2% of
-branch arms (1,317 of 1,341) of ``rtl/``, with every top-level run passing or a known failure. The
-target still fails, on 26 empty cover-point bins, all of them in the join partition, predictor and
-feedback points (``top.join.*``, ``top.predictor.insertion_rrpv``, ``top.feedback.*``), whose
-features are not connected in the slice yet. The per-file table below is from an earlier
-measurement.
-
-The figures below were measured by ``make coverage`` on a copy of the tree in which the insertion
-predictor and the prefetch feedback were still being brought up. The RAM wrapper and the bank were
-taken from before their split into address copies, because its new copy assertion stops every
-Verilator run at time zero. In that measurement 22 of the 130 top-level tests failed outside the known failures (the serial tests
-on victim choice, the predictor and feedback tests, and the two failing tests above), so the target
-itself failed. The line and branch figures are still those of every run as it ended. The column
-"suite" is the same measurement with ``COVERAGE_TESTS`` left empty, which drops the two modules
-above. Files at 100% in both columns are left out.
+``make coverage JOBS=3`` on this tree measured 99.0% of lines (2,514 of 2,540) and 97.5% of branch
+arms (1,490 of 1,528) of ``rtl/``. Every bin of the test plan's cover points was hit or excluded as
+listed above, so the coverage script itself passed. The target as a whole failed, because seven
+top-level tests failed outside the known failures. The DR-1 evicted-line read and the PM-1 read
+after a sent overtake fail on the default and small builds, and the directed serial sequence and
+two partition tests fail on the small build. All of them compare victims or evictions with the
+model, and the three we ran in the simulator (``test_review`` and ``test_protocol`` on the default
+build, ``test_serial`` on the small build) fail there in the same cycle. The per-file figures are
+below, for files under 100%.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 28 24 24
 
    * - File
-     - Lines, suite
-     - Lines, with coverage tests
-     - Branches, suite
-     - Branches, with coverage tests
+     - Lines
+     - Branches
    * - ``crl_bank.sv``
-     - 115/115 (100.0%)
-     - 115/115 (100.0%)
-     - 82/84 (97.6%)
-     - 82/84 (97.6%)
+     - 167/167 (100.0%)
+     - 134/136 (98.5%)
    * - ``crl_feedback.sv``
-     - 140/155 (90.3%)
-     - 140/155 (90.3%)
-     - 36/49 (73.5%)
-     - 36/49 (73.5%)
+     - 155/155 (100.0%)
+     - 47/49 (95.9%)
    * - ``crl_fill_slots.sv``
-     - 150/150 (100.0%)
-     - 150/150 (100.0%)
-     - 110/111 (99.1%)
-     - 110/111 (99.1%)
-   * - ``crl_ingress.sv``
-     - 188/189 (99.5%)
-     - 189/189 (100.0%)
-     - 126/127 (99.2%)
-     - 127/127 (100.0%)
+     - 143/143 (100.0%)
+     - 103/104 (99.0%)
    * - ``crl_ingress_wake.sv``
      - 37/38 (97.4%)
-     - 37/38 (97.4%)
      - 29/31 (93.5%)
-     - 29/31 (93.5%)
-   * - ``crl_pkg.sv``
-     - 14/16 (87.5%)
-     - 14/16 (87.5%)
-     - none
-     - none
-   * - ``crl_regs.sv``
-     - 160/172 (93.0%)
-     - 170/172 (98.8%)
-     - 142/156 (91.0%)
-     - 154/156 (98.7%)
-   * - ``crl_tag_outcome.sv``
-     - 219/235 (93.2%)
-     - 235/235 (100.0%)
-     - 54/59 (91.5%)
-     - 59/59 (100.0%)
+   * - ``crl_maint.sv``
+     - 47/69 (68.1%)
+     - 38/65 (58.5%)
    * - ``crl_wbb.sv``
-     - 212/215 (98.6%)
-     - 212/215 (98.6%)
-     - 92/96 (95.8%)
-     - 92/96 (95.8%)
+     - 219/222 (98.6%)
+     - 103/107 (96.3%)
    * - Total of ``rtl/``
-     - 2063/2113 (97.6%)
-     - 2090/2113 (98.9%)
-     - 1225/1267 (96.7%)
-     - 1243/1267 (98.1%)
+     - 2514/2540 (99.0%)
+     - 1490/1528 (97.5%)
 
-The coverage tests also filled the cover point bins that the suite left empty: reads of partitions
-8 to 15 (``top.read.partition``) and the ``wbb`` outcome (``top.serial.outcome``). Five bins of the
-feedback cover points were still empty. The whole run, with the three Verilator models built from
-scratch, took 5 min 43 s on 8 cores that other jobs were also using.
+The run took 25 min 5 s with the three models already built, on 8 cores shared with other jobs.
+An earlier run built the three models from scratch in about 3.5 minutes. Most of the run is
+``test_maint``, which takes about 22 minutes on the default build and 10 on the small one, because
+every maintenance test waits out its walk limit. The other modules take 19 minutes of simulation
+over all runs together, the longest 2 min 49 s. Once commands complete we expect the target to take
+about 12 minutes with three jobs, which has not been measured.
 
-The remaining misses are reachable and are not excluded. Two hold paths of the bank read queue
-(``crl_bank.sv``) and the stall of an error-fill write-through (``crl_fill_slots.sv``) need a
-downstream stall in one exact cycle. The wake credit of the ingress (``crl_ingress_wake.sv``)
-saturates only when more than 15 frees are owed to waiters at once, and the wake on a draining WBB
-read queue (``crl_wbb.sv``) needs that queue full. The misses in ``crl_feedback.sv``,
-``crl_pkg.sv`` and two new ``default`` arms of ``crl_regs.sv`` belong to the units that were being
-brought up.
+The maintenance engine is the largest gap. Its start, refusal and busy logic are reached, but the
+tag pipeline never grants its ops, so the walk, settle and drain states of ``crl_maint.sv`` are
+not. These lines are reachable and are not excluded. The other misses are reachable too. Two hold
+paths of the bank read queue (``crl_bank.sv``) and the stall of an error-fill write-through
+(``crl_fill_slots.sv``) need a downstream stall in one exact cycle. The wake credit of the ingress
+(``crl_ingress_wake.sv``) saturates only when more than 15 frees are owed to waiters at once, and
+the wake on a draining WBB read queue (``crl_wbb.sv``) needs that queue full. The feedback counts
+saturate only after 65,535 events in one interval, and the interval timer only after 2^32 cycles.
 
 Maintenance and reset
 ---------------------
