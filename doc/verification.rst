@@ -321,7 +321,7 @@ applies them. A target finds its lines by their text (a line holding some text, 
 text to the next, or the first line holding some text after an anchor), or gives a line range that
 must name the text of its first line. An exclusion therefore cannot drift onto other code as the
 RTL changes, and one that matches nothing fails the run. We exclude only what cannot be reached
-from the ports of a correct design.
+from the ports of a correct design, and points that Verilator does not count although they run.
 
 .. list-table::
    :header-rows: 1
