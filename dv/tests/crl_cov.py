@@ -166,6 +166,11 @@ def sample_level_rule(rule):
     pass
 
 
+@CoverPoint("top.feedback.limit", xf=lambda case: case, bins=["step up at maximum", "step down at minimum"])
+def sample_feedback_limit(case):
+    pass
+
+
 JOIN_CASES = [
     "join build allocation",
     "join build evicts ordinary line",
@@ -194,6 +199,20 @@ def sample_join(case):
 
 @CoverPoint("top.join.build_outcome", xf=lambda kind: kind, bins=["hit", "miss", "noalloc", "dropped", "prefetch_hit"])
 def sample_join_outcome(kind):
+    pass
+
+
+MAINT_COMMANDS = [f"{op} {scope}" for op in ("clean", "invalidate", "flush") for scope in ("line", "partition", "slice")]
+MAINT_CASES = ["refused while busy", "refused for scope 3", "refused during init walk", "DONE interrupt", "join release"]
+
+
+@CoverPoint("top.maint.command", xf=lambda op, scope: f"{op} {scope}", bins=MAINT_COMMANDS)
+def sample_maint_command(op, scope):
+    pass
+
+
+@CoverPoint("top.maint.case", xf=lambda case: case, bins=MAINT_CASES)
+def sample_maint(case):
     pass
 
 
