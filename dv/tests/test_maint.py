@@ -982,7 +982,7 @@ async def test_pending_fills_in_scope(dut):
     await env.start()
     user = user_bits(part=1, core=1)
     for round_index, op in enumerate((OP_FLUSH, OP_INVALIDATE)):
-        written, read = fresh_lines(env, 300 + round_index, 2, 0x1400)
+        written, read = fresh_lines(env, (300 + round_index) % env.build.sets, 2, 0x1400)
 
         # Fills held in memory while the command starts
         data = random_line_data(env.rng)
