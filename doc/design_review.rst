@@ -3,8 +3,9 @@ Design review
 
 Before the RTL was written, the plan was given to reviewers who had no part in it, with only the
 requirements and the plan. They worked concrete cases through it and reported the faults they could
-show. A second reading of the plan added cases R-1 to R-4, and the move of the victim choice to T2
-added TP-1 to TP-5. Each row gives the failing case, its
+show. A second reading of the plan added cases R-1 to R-4, the move of the victim choice to T2
+added TP-1 to TP-5, and the review of the maintenance walk through the tag pipeline added MR-1 to
+MR-5. Each row gives the failing case, its
 severity, the fix now in the design (or the reason for none), and the test or run that covers it.
 Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs are ``make model``.
 
@@ -187,3 +188,44 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
      - Every occupancy change at T3 can tighten a limit flag, which replays the allocation behind it.
      - ``test_tp5_invalidate_ahead_of_allocation_at_minimum``, assertion
        ``a_eviction_above_minimum``
+   * - MR-1
+     - A clean writes dirty line L back into a WBB entry that stays unsent (downstream AW held) and
+       leaves L valid and clean. A write hit makes L dirty again, and a miss of another partition
+       that may only use L's way evicts it into a second unsent entry. The WBB compare then finds
+       two entries of one line, and a read or merge picks the wrong one.
+     - critical
+     - The WBB keeps the allocation order of its entries, and the lookup takes the newest entry of
+       the line. The older one drains first, and the newer waits for its B.
+     - ``test_mr1_clean_then_eviction_of_one_way`` (line and partition commands)
+   * - MR-2
+     - A steady stream of hits or misses to one set in scope puts a same-set op directly ahead of
+       every visit, and the maintenance op, which replays on any change of its set ahead, never
+       finishes the set.
+     - major
+     - A maintenance op stopped by the op ahead goes round again alone. The grant is held until
+       nothing is left in T1 to T4, and ingress resumes once the op has entered T0.
+     - ``test_mr2_slice_flush_beside_hits``, ``test_mr2_partition_clean_beside_hits``,
+       ``test_mr2_partition_flush_beside_misses``, ``test_mr2_slice_clean_beside_misses``
+   * - MR-3
+     - A partition whose WAY_MASK has one way streams misses into one set, timed so that each new
+       miss takes the way again just as the previous fill frees. The way is always pending, and a
+       flush of the partition waits on it for as long as the stream lasts.
+     - major
+     - None yet. The walk would have to tell a fill that was pending at its first visit from a later
+       one. Listed in the known issues.
+     - ``test_mr3_refilled_way_during_partition_flush`` (known failure)
+   * - MR-4
+     - Other partitions keep the WBB full with their own evictions, and each freed entry is taken by
+       an ingress op before the maintenance op reaches T3, so a write-back by the walk keeps
+       replaying. Needs B responses timed against the walk.
+     - minor
+     - None yet. A claim on the next free entry for the walk would bound it. Listed in the known
+       issues.
+     - none
+   * - MR-5
+     - A flush or invalidate writes tags from T4 while an ingress op of another set reads the one-port
+       tag RAMs in the same cycle.
+     - critical
+     - A maintenance op that may write tags keeps the T0 slot behind its T3 empty, like a miss.
+     - ``test_mr5_partition_flush_beside_lookups``, ``test_mr5_partition_invalidate_beside_lookups``,
+       assertion ``a_no_lookup_in_tag_write``
