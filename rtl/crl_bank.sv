@@ -407,6 +407,26 @@ module crl_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       count_r <= COUNT_W'(DEPTH) &&
       waiting_r + COUNT_W'(access_valid_r) == count_r);
+
+  // Fill order. Lookups of a line replay while it sits in a fill slot, so every RAM access of
+  // the filled word still queued here is older than the fill and must reach the RAM first.
+  bank_word_t             fill_word;
+  logic       [DEPTH-1:0] fill_queued;
+  logic                   fill_passes;
+
+  always_comb begin
+    fill_word = word_of(i_fill[fill_pick].set, i_fill[fill_pick].way);
+    for (int i = 0; i < DEPTH; i++) begin
+      fill_queued[i] = COUNT_W'(PTR_W'(PTR_W'(i) - issue_ptr_r)) < waiting_r
+          && (queue_r[i].victim_read || queue_r[i].data_read || queue_r[i].data_write)
+          && word_of(queue_r[i].set, queue_r[i].way) == fill_word;
+    end
+    fill_passes = fill_queued != '0
+        || (access_valid_r && access_write_r && access_addr_r == fill_word);
+  end
+
+  a_fill_after_older_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_go |-> !fill_passes);
 `endif
 
 endmodule
