@@ -500,6 +500,115 @@ module tb_banks;
     finish_test("fill_after_marker");
   endtask
 
+  // A read hit of a clean victim waits in the queue behind stalled outputs while the marker of
+  // the miss that replaces it follows. The fill is driven only once that marker is done, so the
+  // read must still return the old line.
+  task automatic test_clean_victim_refill();
+    bank_req_t request;
+    int        set;
+    int        word;
+    int        slot;
+    int        mshr;
+    int        waited;
+    reset_dut();
+    void'($urandom(13));
+    fill_memory();
+    for (int round = 0; round < 32; round++) begin
+      set = $urandom_range(USED_SETS - 1);
+      word = word_of(set, $urandom_range(WAYS - 1));
+      slot = round % FILL_SLOTS;
+
+      // Other ways of the set fill the result queue
+      ready_pct = 0;
+      for (int i = 0; i < 3; i++) begin
+        request = new_request(word_of(set, (word % WAYS + 1 + i) % WAYS));
+        request.data_read = 1'b1;
+        req_queue.push_back(request);
+      end
+      request = new_request(word);
+      request.data_read = 1'b1;
+      request.data_write = (round % 2) == 1;
+      req_queue.push_back(request);
+      request = new_request(word);
+      request.marker = 1'b1;
+      mshr = int'(request.marker_mshr);
+      req_queue.push_back(request);
+      step(12);
+
+      ready_pct = 50;
+      waited = 0;
+      while (!marker_seen[mshr] && waited < IDLE_TIMEOUT) begin
+        step(1);
+        waited++;
+      end
+      check(marker_seen[mshr], $sformatf("marker for MSHR %0d missing", mshr));
+
+      start_fill(slot, word);
+      waited = 0;
+      while (fill_busy[slot] && waited < IDLE_TIMEOUT) begin
+        step(1);
+        waited++;
+      end
+      request = new_request(word);
+      request.data_read = 1'b1;
+      req_queue.push_back(request);
+    end
+    drain();
+    read_back();
+    check(fills == 32, $sformatf("%0d of 32 fills", fills));
+    finish_test("clean_victim_refill");
+  endtask
+
+  // With the outputs always ready, a bank starts one read per cycle, and fill writes with an
+  // empty queue are written one per cycle
+  task automatic test_issue_rate();
+    bank_req_t request;
+    int        first;
+    int        last;
+    int        count;
+    reset_dut();
+    void'($urandom(14));
+    fill_memory();
+
+    for (int i = 0; i < 12; i++) begin
+      request = new_request(word_of(BANKS * (i % (USED_SETS / BANKS)), i % WAYS));
+      request.data_read = 1'b1;
+      req_queue.push_back(request);
+    end
+    count = 0;
+    first = 0;
+    last  = 0;
+    for (int i = 0; i < 40; i++) begin
+      step(1);
+      if (freed[0]) begin
+        if (count == 0) first = cycle;
+        last = cycle;
+        count++;
+      end
+    end
+    check(count == 12 && last - first == 11, $sformatf(
+          "12 reads started over %0d cycles (%0d seen)", last - first + 1, count));
+    drain();
+
+    for (int f = 0; f < FILL_SLOTS; f++) start_fill(f, word_of(BANKS * f, WAYS - 1));
+    count = 0;
+    first = 0;
+    last  = 0;
+    for (int i = 0; i < 20; i++) begin
+      step(1);
+      if (fill_ready != '0) begin
+        if (count == 0) first = cycle;
+        last = cycle;
+        count++;
+      end
+    end
+    check(count == FILL_SLOTS && last - first == FILL_SLOTS - 1, $sformatf(
+          "%0d fill writes over %0d cycles (%0d seen)", FILL_SLOTS, last - first + 1, count));
+    drain();
+    read_back();
+    finish_test("issue_rate");
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -513,6 +622,8 @@ module tb_banks;
     test_random(3, 20);
     test_same_word();
     test_fill_after_marker();
+    test_clean_victim_refill();
+    test_issue_rate();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
