@@ -17,9 +17,9 @@ UNIT_BENCHES := $(patsubst %/Makefile,%,$(shell grep -l '^test[[:space:]]*:' dv/
 LINT_TARGETS := $(BUILDS:%=lint-%)
 ELAB_TARGETS := $(BUILDS:%=elab-%)
 
-.PHONY: ci lint elab test coverage model mutants synth synth-small clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: ci lint elab test coverage model mutants mutants-ci synth synth-small clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
-ci: lint test elab formal
+ci: lint test elab formal mutants-ci
 
 lint: $(LINT_TARGETS)
 
@@ -82,11 +82,16 @@ formal:
 	$(MAKE) -C dv/formal sim || status=1; \
 	test $$status -eq 0
 
-# One-line RTL faults from dv/mutants/mutants.tsv, each run on its own copy of the RTL
+# One-line RTL faults from dv/mutants/mutants.tsv, each run on its own copy of the RTL. CI runs
+# the rows of the units listed here, and a unit joins the list once its own tests pass.
 MUTANT_JOBS ?= 8
+MUTANT_UNITS := ingress mshr tag_pipe banks wbb responses regs feedback
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --out $(BUILD_DIR)/mutants
+
+mutants-ci:
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --out $(BUILD_DIR)/mutants-ci --units $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -21,6 +21,12 @@ UNIT_BENCHES = {
 }
 
 TIMED_OUT = 124
+MAX_WAIVERS = 2
+
+RETIRED_HEADER = (
+    "# Rows that left the mutant table because their line is gone or their mutant does not build\n"
+    "id\treason\n"
+)
 
 
 class Outcome:
@@ -42,16 +48,31 @@ def read_rows(path):
     return rows
 
 
-def read_waivers(path):
-    waivers = {}
+def read_reasons(path, what):
+    """Rows of id and reason, as in the waiver and retired tables."""
+    reasons = {}
     if path.exists():
         for line in path.read_text().splitlines():
             if line.strip() and not line.startswith("#") and not line.startswith("id\t"):
                 ident, _, reason = line.partition("\t")
                 if not reason.strip():
-                    raise SystemExit(f"{path}: waiver of {ident} has no reason")
-                waivers[ident.strip()] = reason.strip()
-    return waivers
+                    raise SystemExit(f"{path}: {what} of {ident} has no reason")
+                reasons[ident.strip()] = reason.strip()
+    return reasons
+
+
+def locate(lines, row):
+    """Index of the line to change: the recorded line if it still holds the old text, else the
+    one line of the file that holds exactly that text."""
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1] == row["old"]:
+        return number - 1, ""
+    found = [index for index, text in enumerate(lines) if text == row["old"]]
+    if len(found) == 1:
+        return found[0], f"moved to line {found[0] + 1}"
+    if found:
+        return None, f"old text of line {number} is on {len(found)} lines of {row['file']}"
+    return None, f"old text of line {number} is no longer in {row['file']}"
 
 
 def first_line(log, pattern):
@@ -116,7 +137,8 @@ def top_level(test, rtl, work, timeout):
             return Outcome("killed", "assertion: " + (first_line(sim_log, r"[Aa]ssert|\$error|\$fatal") or text))
         if "no progress for" in message or re.search(r"SimTimeoutError|timed out after", sim_log):
             return Outcome("killed", "watchdog: " + text)
-        if re.search(r"CheckError|AssertionError", sim_log):
+        # The APB driver raises APBSlvErr when PSLVERR differs from the response the test expects
+        if re.search(r"CheckError|AssertionError|APBSlvErr", sim_log):
             return Outcome("killed", "check: " + text)
         return Outcome("undecided", "testbench error: " + text)
     if code != "0":
@@ -151,8 +173,13 @@ def unit_bench(test, rtl, work, timeout):
         return Outcome("timed out", f"no end within {timeout} s")
     if status == 0:
         return Outcome("survived")
-    cause = first_line(output, r"Assertion|%Error|\$fatal|ERROR") or first_line(output, r"FAIL|[Ff]ailed")
-    return Outcome("killed", cause or f"exit {status}")
+
+    # A failed check or assertion kills, while a crash or a bench that stops without one does not
+    cause = first_line(output, r"Assertion failed|%Fatal|%Error: .*\.sv:\d+") \
+        or first_line(output, r"^\s*FAIL\b|TEST FAILED|error at cycle")
+    if cause:
+        return Outcome("killed", cause)
+    return Outcome("undecided", first_line(output, r"[Ee]rror|ended without") or f"exit {status}")
 
 
 def run_test(test, rtl, work, timeout):
@@ -175,13 +202,17 @@ def run_mutant(row, out, source, timeout):
     work = out / row["id"]
     rtl = prepare(work, source)
     target = rtl / Path(row["file"]).relative_to("rtl")
+    if not target.exists():
+        return row, Outcome("line gone", f"{row['file']} is no longer in the RTL"), 0.0
     lines = target.read_text().split("\n")
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1] != row["old"]:
-        return row, Outcome("line gone", f"{row['file']}:{number} no longer holds the old text"), 0.0
-    lines[number - 1] = row["new"]
+    index, note = locate(lines, row)
+    if index is None:
+        return row, Outcome("line gone", note), 0.0
+    lines[index] = row["new"]
     target.write_text("\n".join(lines))
     outcome = run_test(row["test"], rtl, work, timeout)
+    if note:
+        outcome.cause = "; ".join(text for text in (note, outcome.cause) if text)
     return row, outcome, time.monotonic() - start
 
 
@@ -195,21 +226,41 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", type=Path, default=ROOT / "dv/mutants/mutants.tsv")
     parser.add_argument("--waivers", type=Path, default=ROOT / "dv/mutants/waivers.tsv")
+    parser.add_argument("--retired", type=Path, default=ROOT / "dv/mutants/retired.tsv")
     parser.add_argument("--out", type=Path, default=ROOT / "build/mutants")
     parser.add_argument("--rtl", type=Path, default=ROOT / "rtl", help="RTL folder that is copied")
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per run")
-    parser.add_argument("--allowed", type=int, default=2, help="survivors allowed without a waiver")
+    parser.add_argument("--units", nargs="+", help="run only the rows of these units")
+    parser.add_argument("--retire", action="store_true",
+                        help="record rows whose line is gone or that do not build in the retired table")
     parser.add_argument("ids", nargs="*", help="run only these rows")
     args = parser.parse_args()
 
     rows = read_rows(args.table)
+    waivers = read_reasons(args.waivers, "waiver")
+    retired = read_reasons(args.retired, "retirement")
+    known = {row["id"] for row in rows}
+    for ident in list(waivers) + list(retired):
+        if ident not in known:
+            print(f"{ident} is waived or retired but not in {args.table}")
+            return 1
+    if len(waivers) > MAX_WAIVERS:
+        print(f"{len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
+        return 1
+
+    rows = [row for row in rows if row["id"] not in retired]
+    if args.units:
+        unknown = set(args.units) - {row["unit"] for row in rows}
+        if unknown:
+            print(f"no live rows for unit {' '.join(sorted(unknown))}")
+            return 1
+        rows = [row for row in rows if row["unit"] in args.units]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
-        print(f"no mutants in {args.table}")
+        print(f"no mutants to run in {args.table}")
         return 1
-    waivers = read_waivers(args.waivers)
     out = args.out.resolve()
     out.mkdir(parents=True, exist_ok=True)
 
@@ -223,14 +274,17 @@ def main():
 
     table = [["id", "file", "line", "unit", "class", "operator", "test", "result", "cause", "waiver", "seconds"]]
     counts = {}
-    unwaived = []
-    for row, outcome, seconds in finished:
+    open_rows = []
+    leaving = []
+    for row, outcome, seconds in sorted(finished, key=lambda item: item[0]["id"]):
         base = baseline[row["test"]]
         if outcome.result in ("killed", "survived") and base.result != "survived":
             outcome = Outcome("undecided", f"test fails without the mutant ({base.result}: {base.cause})")
         waiver = waivers.get(row["id"], "")
-        if outcome.result in ("survived", "timed out", "undecided") and not waiver:
-            unwaived.append(row["id"])
+        if outcome.result in ("line gone", "not built"):
+            leaving.append((row["id"], f"{outcome.result}: {outcome.cause}"))
+        elif outcome.result != "killed" and not (outcome.result == "survived" and waiver):
+            open_rows.append(row["id"])
         counts[outcome.result] = counts.get(outcome.result, 0) + 1
         table.append([row["id"], row["file"], row["line"], row["unit"], row["class"], row["operator"],
                       row["test"], outcome.result, outcome.cause.replace("\t", " "), waiver, f"{seconds:.0f}"])
@@ -239,26 +293,43 @@ def main():
     results.write_text("".join("\t".join(fields) + "\n" for fields in table))
     for fields in table:
         print("  ".join(fields[i] for i in (0, 3, 4, 5, 6, 7)) + ("  " + fields[8] if fields[8] else ""))
-    for test in tests:
-        if baseline[test].result != "survived":
-            print(f"baseline {test}: {baseline[test].result} {baseline[test].cause}")
+    failed_baselines = [test for test in tests if baseline[test].result != "survived"]
+    for test in failed_baselines:
+        print(f"baseline {test}: {baseline[test].result} {baseline[test].cause}")
 
-    print(f"{counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived, "
+    waived = sum(1 for fields in table[1:] if fields[7] == "survived" and fields[9])
+    print(f"{counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived ({waived} waived), "
           f"{counts.get('not built', 0)} not built")
     others = [f"{counts[name]} {name}" for name in ("line gone", "timed out", "undecided") if counts.get(name)]
     if others:
         print(", ".join(others))
+    if retired:
+        print(f"{len(retired)} retired: {' '.join(sorted(retired))}")
     print(f"results in {results}")
 
-    # Rows that neither died nor left the table count against the allowance
-    if len(unwaived) > args.allowed:
-        print(f"{len(unwaived)} mutants neither killed nor waived ({' '.join(unwaived)}), "
-              f"{args.allowed} allowed")
-        return 1
-    if not counts.get("killed"):
-        print("no mutant was killed")
-        return 1
-    return 0
+    # Rows leave the table only through the retired table, with their reason
+    if leaving and args.retire:
+        new_table = not args.retired.exists() or args.retired.stat().st_size == 0
+        with args.retired.open("a") as table_file:
+            if new_table:
+                table_file.write(RETIRED_HEADER)
+            for ident, reason in leaving:
+                table_file.write(f"{ident}\t{reason}\n")
+        print(f"{len(leaving)} rows added to {args.retired}")
+    elif leaving:
+        print(f"{len(leaving)} rows can no longer run ({' '.join(ident for ident, _ in leaving)}); "
+              f"rerun with --retire to record them")
+
+    status = 0
+    if open_rows:
+        print(f"{len(open_rows)} mutants neither killed nor waived: {' '.join(open_rows)}")
+        status = 1
+    if failed_baselines:
+        print(f"{len(failed_baselines)} tests fail on the unchanged RTL")
+        status = 1
+    if leaving and not args.retire:
+        status = 1
+    return status
 
 
 if __name__ == "__main__":
