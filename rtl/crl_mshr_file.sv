@@ -7,8 +7,9 @@
 module crl_mshr_file
   import crl_pkg::*;
 #(
-    parameter int unsigned SETS  = 2048,
-    parameter int unsigned MSHRS = 48
+    parameter int unsigned SETS = 2048,
+    parameter int unsigned MSHRS = 48,
+    parameter int unsigned WAY_COUNT = WAYS
 ) (
     input logic    i_clk,
     input logic    i_rst_n,
@@ -70,6 +71,7 @@ module crl_mshr_file
 
   localparam int unsigned SET_W = $clog2(SETS);
   localparam int unsigned INDEX_W = $clog2(MSHRS);
+  localparam int unsigned WAY_BITS = $clog2(WAY_COUNT);
   localparam int unsigned TARGET_W = $clog2(MSHR_TARGETS);
   localparam int unsigned BEATS = 2;
 
@@ -78,7 +80,7 @@ module crl_mshr_file
   logic         [       MSHRS-1:0] closed_r;
   logic         [       MSHRS-1:0] marked_r;
   line_addr_t                      line_r             [     MSHRS];
-  way_t                            way_r              [     MSHRS];
+  logic         [    WAY_BITS-1:0] way_r              [     MSHRS];
   logic         [       MSHRS-1:0] no_allocate_r;
   logic         [       MSHRS-1:0] prefetch_r;
   part_t                           part_r             [     MSHRS];
@@ -257,7 +259,7 @@ module crl_mshr_file
       for (int m = 0; m < MSHRS; m++) begin
         if (alloc_hit[m]) begin
           line_r[m]        <= cmd_r.line;
-          way_r[m]         <= cmd_r.way;
+          way_r[m]         <= WAY_BITS'(cmd_r.way);
           no_allocate_r[m] <= cmd_r.no_allocate;
           prefetch_r[m]    <= cmd_r.prefetch;
           part_r[m]        <= cmd_r.part;
@@ -527,7 +529,7 @@ module crl_mshr_file
     for (int m = 0; m < MSHRS; m++) begin
       o_status[m].valid       = valid_r[m];
       o_status[m].line        = line_r[m];
-      o_status[m].way         = way_r[m];
+      o_status[m].way         = way_t'(way_r[m]);
       o_status[m].no_allocate = no_allocate_r[m];
       o_status[m].open        = valid_r[m] && !closed_r[m];
       o_status[m].has_read    = reads_r[m] != '0;
@@ -569,7 +571,7 @@ module crl_mshr_file
       .i_load_valid      (load_valid_r),
       .i_load_slot       (load_slot_r),
       .i_load_line       (line_r[load_mshr_r]),
-      .i_load_way        (way_r[load_mshr_r]),
+      .i_load_way        (way_t'(way_r[load_mshr_r])),
       .i_load_no_allocate(no_allocate_r[load_mshr_r]),
       .i_load_part       (part_r[load_mshr_r]),
       .i_load_error      (load_error_r),
