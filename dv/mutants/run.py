@@ -23,6 +23,22 @@ UNIT_BENCHES = {
 TIMED_OUT = 124
 MAX_WAIVERS = 2
 
+# A waived survivor stands only while eqy proves its copy equal to the unchanged RTL
+EQUIVALENCE_CONFIG = """[gold]
+read_slang --ignore-assertions -DSYNTHESIS -F {gold}/crl_default.f --top {top}
+prep -top {top}
+memory_map
+
+[gate]
+read_slang --ignore-assertions -DSYNTHESIS -F {gate}/crl_default.f --top {top}
+prep -top {top}
+memory_map
+
+[strategy sat]
+use sat
+depth 5
+"""
+
 RETIRED_HEADER = (
     "# Rows that left the mutant table because their line is gone or their mutant does not build\n"
     "id\treason\n"
@@ -182,6 +198,19 @@ def unit_bench(test, rtl, work, timeout):
     return Outcome("undecided", first_line(output, r"[Ee]rror|ended without") or f"exit {status}")
 
 
+def prove_equivalent(row, gold, gate, work, timeout):
+    config = work / "equivalence.eqy"
+    config.write_text(EQUIVALENCE_CONFIG.format(gold=gold, gate=gate, top=Path(row["file"]).stem))
+    status = run(["eqy", "-f", str(config), "-d", str(work / "equivalence")], work / "eqy.log", timeout)
+    log = (work / "eqy.log").read_text(errors="replace")
+    if status == 0 and re.search(r"DONE \(PASS", log):
+        return Outcome("survived", "equivalent by eqy")
+    if status == TIMED_OUT:
+        return Outcome("undecided", f"waived, but eqy did not end within {timeout} s")
+    return Outcome("undecided", "waived, but eqy did not prove it equivalent: "
+                   + (first_line(log, r"DONE|ERROR|[Ff]ailed") or f"exit {status}"))
+
+
 def run_test(test, rtl, work, timeout):
     if test.startswith("unit/"):
         return unit_bench(test, rtl, work, timeout)
@@ -197,7 +226,7 @@ def prepare(work, source):
     return work / "rtl"
 
 
-def run_mutant(row, out, source, timeout):
+def run_mutant(row, out, source, timeout, waived):
     start = time.monotonic()
     work = out / row["id"]
     rtl = prepare(work, source)
@@ -211,6 +240,8 @@ def run_mutant(row, out, source, timeout):
     lines[index] = row["new"]
     target.write_text("\n".join(lines))
     outcome = run_test(row["test"], rtl, work, timeout)
+    if outcome.result == "survived" and waived:
+        outcome = prove_equivalent(row, source, rtl, work, timeout)
     if note:
         outcome.cause = "; ".join(text for text in (note, outcome.cause) if text)
     return row, outcome, time.monotonic() - start
@@ -268,7 +299,8 @@ def main():
     tests = sorted({row["test"] for row in rows})
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         baselines = [pool.submit(run_baseline, test, out, args.rtl.resolve(), args.timeout) for test in tests]
-        mutants = [pool.submit(run_mutant, row, out, args.rtl.resolve(), args.timeout) for row in rows]
+        mutants = [pool.submit(run_mutant, row, out, args.rtl.resolve(), args.timeout, row["id"] in waivers)
+                   for row in rows]
         baseline = dict(future.result() for future in baselines)
         finished = [future.result() for future in mutants]
 
