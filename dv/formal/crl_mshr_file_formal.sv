@@ -4,6 +4,7 @@ module crl_mshr_file_formal
 #(
     parameter int unsigned SETS = 16,
     parameter int unsigned MSHRS = 4,
+    parameter int unsigned WAY_COUNT = 4,
     parameter int unsigned RETIRE_BOUND = 8,
     // A lane from 0 to 63 fixes the tracked byte, which lets the proof drop the other lanes
     parameter int LANE = -1,
@@ -85,8 +86,9 @@ module crl_mshr_file_formal
 `endif
 
   crl_mshr_file #(
-      .SETS (SETS),
-      .MSHRS(MSHRS)
+      .SETS     (SETS),
+      .MSHRS    (MSHRS),
+      .WAY_COUNT(WAY_COUNT)
   ) u_dut (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -206,6 +208,8 @@ module crl_mshr_file_formal
   logic [       MSHRS-1:0] has_read_r;
   logic [TARGET_CNT_W-1:0] targets_r     [MSHRS];
   logic [      BANK_W-1:0] bank_r        [MSHRS];
+  set_t                    set_r         [MSHRS];
+  way_t                    way_r         [MSHRS];
   logic [       MSHRS-1:0] ar_sent_r;
   logic [       MSHRS-1:0] r_seen_r;
   logic [       MSHRS-1:0] written_r;
@@ -232,6 +236,8 @@ module crl_mshr_file_formal
       for (int m = 0; m < MSHRS; m++) begin
         targets_r[m]      <= '0;
         bank_r[m]         <= '0;
+        set_r[m]          <= '0;
+        way_r[m]          <= '0;
         written_byte_r[m] <= '0;
         fill_byte_r[m]    <= '0;
         retire_wait_r[m]  <= '0;
@@ -248,6 +254,8 @@ module crl_mshr_file_formal
           has_read_r[m]     <= i_cmd.read_target;
           targets_r[m]      <= TARGET_CNT_W'(cmd_has_target);
           bank_r[m]         <= i_cmd.line[BANK_W-1:0];
+          set_r[m]          <= i_cmd.set;
+          way_r[m]          <= i_cmd.way;
           ar_sent_r[m]      <= 1'b0;
           r_seen_r[m]       <= 1'b0;
           written_r[m]      <= cmd_byte_written;
@@ -291,7 +299,11 @@ module crl_mshr_file_formal
   logic [           7:0] expect_byte;
   logic [           7:0] handover_byte_r;
   logic                  handover_error_r;
+  set_t                  handover_set_r;
+  way_t                  handover_way_r;
   logic [           7:0] slot_byte_r       [FILL_SLOTS];
+  set_t                  slot_set_r        [FILL_SLOTS];
+  way_t                  slot_way_r        [FILL_SLOTS];
   logic [FILL_SLOTS-1:0] slot_error_r;
   logic [FILL_SLOTS-1:0] inval_wait_r;
 
@@ -308,14 +320,20 @@ module crl_mshr_file_formal
   // Expected slot contents, valid from the cycle the slot turns valid
   logic [           7:0] slot_byte  [FILL_SLOTS];
   logic [FILL_SLOTS-1:0] slot_error;
+  set_t                  slot_set   [FILL_SLOTS];
+  way_t                  slot_way   [FILL_SLOTS];
 
   always_comb begin
     for (int f = 0; f < FILL_SLOTS; f++) begin
       slot_byte[f]  = slot_byte_r[f];
       slot_error[f] = slot_error_r[f];
+      slot_set[f]   = slot_set_r[f];
+      slot_way[f]   = slot_way_r[f];
       if (slot_rise[f]) begin
         slot_byte[f]  = handover_byte_r;
         slot_error[f] = handover_error_r;
+        slot_set[f]   = handover_set_r;
+        slot_way[f]   = handover_way_r;
       end
     end
   end
@@ -346,21 +364,31 @@ module crl_mshr_file_formal
       handover_track_r  <= 1'b0;
       handover_byte_r   <= '0;
       handover_error_r  <= 1'b0;
+      handover_set_r    <= '0;
+      handover_way_r    <= '0;
       slot_error_r      <= '0;
       inval_wait_r      <= '0;
       track_state_r     <= TRACK_IDLE;
       track_mshr_r      <= '0;
       track_slot_r      <= '0;
-      for (int f = 0; f < FILL_SLOTS; f++) slot_byte_r[f] <= '0;
+      for (int f = 0; f < FILL_SLOTS; f++) begin
+        slot_byte_r[f] <= '0;
+        slot_set_r[f]  <= '0;
+        slot_way_r[f]  <= '0;
+      end
     end else begin
       for (int f = 0; f < FILL_SLOTS; f++) slot_valid_prev_r[f] <= o_fill_status[f].valid;
       handover_r       <= o_freed != '0;
       handover_track_r <= track_state_r == TRACK_MSHR && o_freed[track_mshr_r];
       handover_byte_r  <= expect_byte;
       handover_error_r <= fill_error_r[freed_index];
+      handover_set_r   <= set_r[freed_index];
+      handover_way_r   <= way_r[freed_index];
       if (handover_r) begin
         slot_byte_r[rise_slot]  <= handover_byte_r;
         slot_error_r[rise_slot] <= handover_error_r;
+        slot_set_r[rise_slot]   <= handover_set_r;
+        slot_way_r[rise_slot]   <= handover_way_r;
       end
       for (int f = 0; f < FILL_SLOTS; f++) begin
         if (inval_fire && o_inval.slot == fill_idx_t'(f)) inval_wait_r[f] <= 1'b1;
@@ -401,7 +429,8 @@ module crl_mshr_file_formal
       cmd_ok &= o_free_any && i_cmd.index == o_free_index
           && i_cmd.prefetch == !cmd_has_target
           && (i_cmd.prefetch ? o_prefetch_ok[i_cmd.part] : o_demand_ok[i_cmd.part])
-          && i_cmd.set == set_t'(i_cmd.line[SET_W-1:0]) && !i_cmd.promote;
+          && i_cmd.set == set_t'(i_cmd.line[SET_W-1:0]) && !i_cmd.promote
+          && i_cmd.way < way_t'(WAY_COUNT);
     end
     if (merge) begin
       cmd_ok &= o_status[cmd_index].open && cmd_has_target
@@ -457,6 +486,7 @@ module crl_mshr_file_formal
   logic [     MSHRS-1:0] merge_lands;
   logic [     MSHRS-1:0] retire_ok;
   logic [FILL_SLOTS-1:0] bank_byte_ok;
+  logic [FILL_SLOTS-1:0] bank_place_ok;
   logic [FILL_SLOTS-1:0] slot_kept;
   logic                  delivered_byte;
 
@@ -473,6 +503,8 @@ module crl_mshr_file_formal
     end
     for (int f = 0; f < FILL_SLOTS; f++) begin
       bank_byte_ok[f] = !o_fill_wr_valid[f] || o_fill_wr[f].data[8*track_byte_r+:8] == slot_byte[f];
+      bank_place_ok[f] = !o_fill_wr_valid[f]
+          || (o_fill_wr[f].set == slot_set[f] && o_fill_wr[f].way == slot_way[f]);
       slot_kept[f] = !(track_in_slot && track_slot == fill_idx_t'(f) && o_fill_freed[f]);
     end
     delivered_byte = o_rdata.error == slot_error[track_slot]
@@ -509,6 +541,8 @@ module crl_mshr_file_formal
     assert property (@(posedge i_clk) !i_rst_n || !deliver_track || delivered_byte);
     ap_bank_data :
     assert property (@(posedge i_clk) !i_rst_n || &bank_byte_ok);
+    ap_bank_place :
+    assert property (@(posedge i_clk) !i_rst_n || &bank_place_ok);
   end
 
   // Simulation forms: concurrent SVA
@@ -559,6 +593,9 @@ module crl_mshr_file_formal
     a_bank_data :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_fill_wr_valid[f] |-> o_fill_wr[f].data[8*track_byte_r+:8] == slot_byte[f]);
+    a_bank_place :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_fill_wr_valid[f] |-> o_fill_wr[f].set == slot_set[f] && o_fill_wr[f].way == slot_way[f]);
   end
 `endif
 

@@ -4,6 +4,7 @@ module tb_crl_mshr_file_formal;
 
   localparam int unsigned SETS = 16;
   localparam int unsigned MSHRS = 4;
+  localparam int unsigned WAY_COUNT = 4;
   localparam int unsigned POOL = 16;
   localparam int unsigned MEM_DEPTH = 8;
 
@@ -53,8 +54,9 @@ module tb_crl_mshr_file_formal;
   always #5 clk = !clk;
 
   crl_mshr_file_formal #(
-      .SETS (SETS),
-      .MSHRS(MSHRS)
+      .SETS     (SETS),
+      .MSHRS    (MSHRS),
+      .WAY_COUNT(WAY_COUNT)
   ) u_harness (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
@@ -151,7 +153,7 @@ module tb_crl_mshr_file_formal;
       cmd.index = free_index;
       cmd.line = line_addr_t'($urandom_range(63));
       cmd.set = set_t'(cmd.line[3:0]);
-      cmd.way = way_t'($urandom_range(15));
+      cmd.way = way_t'($urandom_range(WAY_COUNT - 1));
       cmd.no_allocate = $urandom_range(4) == 0;
       cmd.part = part_t'($urandom_range(3));
       cmd.core = core_t'($urandom_range(15));
