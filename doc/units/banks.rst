@@ -52,6 +52,8 @@ Each of the four fill slots offers one fill write (set, way, line), and ``o_fill
 
 A fill slot writes only after the marker of its miss has pulsed. Because the marker follows every request queued to the bank before the allocation, a read hit or write hit on the old line of that way always reaches the RAM before the fill overwrites it. This holds when the victim was clean or invalid too, because every allocating miss queues a marker.
 
+The assertion ``a_fill_after_older_access`` checks this in the bank. A fill write must never issue while a RAM access of its word still waits in the queue, or while a partial write of that word is in the access stage, whose write-back would overwrite the fill. A younger access of the word cannot be queued yet, because lookups of the line replay while it sits in a fill slot.
+
 Outputs
 ~~~~~~~
 
@@ -105,3 +107,7 @@ The testbench in ``dv/unit/banks`` runs ``crl_data_banks`` with 256 sets in Veri
      - 24 bursts of eight requests to one word (partial write, read, read with write, victim read with full-line write, victim read with read, full-line write, partial write, read with marker) queued behind each other under back-pressure
    * - ``fill_after_marker``
      - 32 rounds of a write and a marker to a word, then a fill write to it that competes with queued requests to other ways of the bank, then a read and a read with write of the filled word
+   * - ``clean_victim_refill``
+     - 32 rounds of a read hit (every second one with a partial write) of a clean victim held in the queue behind three reads of the set with the outputs stalled, the marker of the miss that replaces it, and the fill written once the marker is done. The read must return the old line. With the fill driven before the marker, the read returns the new line and ``a_fill_after_older_access`` fails.
+   * - ``issue_rate``
+     - 12 reads of one bank with the outputs always ready start in 12 consecutive cycles, and four fill writes to one bank with an empty queue are written in four consecutive cycles
