@@ -73,8 +73,12 @@ $(BUILD_DIR)/%.result: FORCE
 	start=$$(date +%s); \
 	timeout $(PROVE_TIMEOUT) $(SBY) -f $(BUILD_DIR)/$$name.sby -d $$work $$task > $(BUILD_DIR)/$$name.log 2>&1; \
 	status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	mode=$$(sed -n -e 's/^mode //p' -e "s/^$$task: mode //p" $(BUILD_DIR)/$$name.sby | tail -n 1); \
+	depth=$$(sed -n -e 's/^depth //p' -e "s/^$$task: depth //p" $(BUILD_DIR)/$$name.sby | tail -n 1); \
+	if [ "$$mode" = bmc ]; then mode="bmc depth $$depth"; fi; \
+	engine=$$(grep -o 'engine_0 ([^)]*)' $(BUILD_DIR)/$$name.log | head -n 1 | sed 's/engine_0 //'); \
 	if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $(BUILD_DIR)/$$name.log; then \
-		echo "PASS in $${seconds}s" > $@; \
+		echo "PASS $$mode $$engine in $${seconds}s" > $@; \
 	elif [ $$status -eq 124 ]; then \
 		echo "TIMEOUT after $${seconds}s" > $@; \
 	else \

@@ -4,14 +4,11 @@ bound
 state
 
 [options]
-mode bmc
-order: depth 12
-bound: depth 14
-state: depth 14
+mode prove
 multiclock off
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 order: read_slang -DSYNTHESIS -DFORMAL -G CHECK_BOUND=0 crl_pkg.sv crl_read_tracker.sv crl_read_tracker_formal.sv --top crl_read_tracker_formal
