@@ -60,17 +60,21 @@ Features not complete
 Verification gaps
 -----------------
 
-- Mutants: of the 30 drawn rows, 25 are killed, m02, m14, m23 and m27 survive and m28 is
-  undecided (``make mutants``). The survivors need new tests or an equivalence proof, so mutants
-  are not part of ``make ci`` yet.
+- Mutants: of the 30 drawn rows, 27 are killed and m23 and m27 are waived as equivalent, proved
+  by eqy (``make mutants``). m02, the reset value of the ingress freed-MSHR register, survives.
+  It cannot reach an output, because in the first cycle after reset no entry is valid and nobody
+  waits, but eqy cannot prove an equivalence that holds only from reset, and with two rows waived
+  it cannot be waived. ``make mutants`` and ``make ci`` therefore fail on m02.
 - Coverage (``make coverage``) measures 98.9% of lines and 98.2% of branch arms, but fails on 26
   empty cover-point bins of the join partition, predictor and feedback, which are not connected
   yet, so it is not part of ``make ci``.
-- The proofs (``make formal``) are bounded, at 4 MSHRs and 4 tracker entries. Nothing is proved at
-  4 ways, because the way count is a package constant.
-- The R-1 test (``test_r1_clean_victim_refill_behind_queued_hit``) checks data, but with a
-  four-entry bank queue the new fill arrives at most three cycles before the old line's read data
-  leaves, so a design without the fill marker would probably still pass it.
+- The MSHR file proofs (``make formal``) are bounded, at depth 16 and 14 with 4 MSHRs and 4 ways,
+  because PDR did not finish on them within 20 minutes. The read tracker proofs are unbounded.
+- The top-level R-1 test (``test_r1_clean_victim_refill_behind_queued_hit``) checks data, but with
+  a four-entry bank queue the new fill arrives at most three cycles before the old line's read
+  data leaves, so a design without the fill marker would probably still pass it. The bank
+  testbench covers the case (``clean_victim_refill``), and it fails when its fill is driven before
+  the marker, on its data check and on the bank assertion ``a_fill_after_older_access``.
 - The reference model's exact view covers serialized traffic, with ``hold_fill`` for a miss kept in
   flight. Under concurrent traffic only data and order are checked.
 - The isolation target is measured on the 256-set build (``make isolation``), because four slice

@@ -75,14 +75,25 @@ instead.
 Running
 ~~~~~~~
 
-``make mutants`` runs every row, eight at a time (``MUTANT_JOBS`` changes that). For each row the
-runner copies ``rtl/`` to ``build/mutants/<id>/rtl``, checks that the line still holds the old text
-and replaces it, and runs the named test on the copy. The top-level and unit testbench makefiles
-take their RTL folder from ``RTL_DIR`` for this. Each named test also runs once on an unchanged
-copy, and a row whose test fails there is undecided rather than killed.
+``make mutants`` runs every live row, eight at a time (``MUTANT_JOBS`` changes that). For each
+row the runner copies ``rtl/`` to ``build/mutants/<id>/rtl``, changes the line and runs the named
+test on the copy. The top-level and unit testbench makefiles take their RTL folder from
+``RTL_DIR`` for this. Each named test also runs once on an unchanged copy, and a row whose test
+fails there is undecided rather than killed.
+
+Other changes to the RTL move lines, so the runner finds the line by its text. It changes the
+recorded line when that still holds the old text, and otherwise the one line of the file that
+holds exactly the old text (the result then notes ``moved to line N``). When the text is gone, or
+stands on more than one line, the row is ``line gone``. A row that is line gone or not built
+leaves the table through ``dv/mutants/retired.tsv``, which holds its id and the reason.
+``run.py --retire`` appends those rows there, and the row itself stays in ``mutants.tsv`` as it
+was drawn. After a retirement, ``draw.sh`` adds rows with the same script to keep 30 live rows.
 
 A mutant is killed when its test fails on a check, an assertion or the cycle watchdog of the
-testbench. The other results are:
+testbench. For the top-level tests a check is a ``CheckError`` of the scoreboard, a failed Python
+``assert``, or an ``APBSlvErr`` from the APB driver, which raises it when PSLVERR differs from the
+response the test expects. For a unit testbench it is a ``FAIL`` line, an ``error at cycle`` line
+or a failed assertion. The other results are:
 
 .. list-table::
    :header-rows: 1
@@ -94,17 +105,32 @@ testbench. The other results are:
    * - not built
      - The copy did not compile, and the row leaves the table
    * - line gone
-     - The line no longer holds the old text, and the row leaves the table
+     - The old text is no longer on exactly one line, and the row leaves the table
    * - timed out
      - The run passed its wall-clock limit, which is not a kill
    * - undecided
-     - The testbench failed in another way, or the test fails without the fault too
+     - The testbench failed in another way (a crash, or an end without a check), the test fails
+       without the fault too, or the eqy proof of a waived row did not pass
+
+A survivor gets a new test, or is proved equivalent and waived in ``dv/mutants/waivers.tsv`` with
+the id and the reason. At most two rows may be waived. A waiver holds only while eqy proves the
+changed copy of the row's module equal to the unchanged one. The runner runs that proof for every
+waived row that survives, with the module of the row's file as the top of the default build and
+its assertions left out, and a proof that fails or does not finish leaves the row undecided. The
+proof of m23 takes about two and a half minutes.
 
 The runner writes ``build/mutants/results.tsv`` with one row per mutant and prints a line such as
-``27 killed, 2 survived, 1 not built``. It fails when more than two mutants end neither killed nor
-waived. A survivor gets a new test, or is shown equivalent with eqy or mcy and waived in
-``dv/mutants/waivers.tsv``, which holds the id and the reason. At most two rows may be waived.
-``dv/mutants/run.py m03 m17`` runs only the rows named.
+``27 killed, 2 survived (2 waived), 0 not built``. It fails when a row ends neither killed nor
+waived, when a named test fails on the unchanged RTL, when a row is line gone or not built and not
+yet retired, or when more than two rows are waived. ``dv/mutants/run.py m03 m17`` runs only the
+rows named.
+
+``make ci`` runs ``make mutants-ci``, which is the same run restricted to the units listed in
+``MUTANT_UNITS`` in the top makefile. A unit joins that list in the change where its own tests
+first pass. All eight units with rows (ingress, MSHR file, tag pipeline, banks, WBB, responses,
+registers and feedback) are listed. With three jobs the whole table took 15 min 43 s on the
+shared machine, and 25 min 37 s in a later run while other jobs loaded it. The top-level rows take
+most of that time. A run with eight jobs on an idle machine, the CI case, has not been measured.
 
 Results
 ~~~~~~~
@@ -112,28 +138,41 @@ Results
 The first 30 rows were drawn and committed, then run with ``make mutants``. The tests of rows m11
 and m29 named at the draw (``test_serial.test_random_serial`` and
 ``test_random.test_random_colliding_sets``) never reach the changed line, so both rows now name
-the test that does and that kills them.
+the test that does and that kills them. The figures below are from ``make mutants`` on the
+current tree with three jobs. No row is line gone or retired. The lines of m01, m07, m17, m25 and
+m30 had moved and were found by their text.
 
 .. list-table::
    :header-rows: 1
+   :widths: 20 80
 
    * - Result
      - Rows
    * - killed
-     - 25: m01, m03 to m13, m15 to m22, m24 to m26, m29, m30
-   * - survived
-     - 4: m02, m14, m23, m27
-   * - undecided
-     - 1: m28, whose fault makes ERROR_ADDR_HI unmapped. The test fails on the APB driver's
-       exception for the unexpected PSLVERR, which the runner does not count as a check.
-   * - not built
-     - 0
+     - 27: m01, m03 to m22, m24 to m26, m28 to m30
+   * - survived, waived
+     - 2: m23, m27
+   * - survived, open
+     - 1: m02
+   * - undecided, line gone, not built, timed out
+     - none
 
-The survivors are open and stand in the known issues. m23 and m27 narrow an address slice that is
-then truncated to the same bits, so they look equivalent, but no eqy or mcy proof has been run.
-m02 sets the freed-MSHR register to all ones only in reset, and m14 changes the bank's arbitration
-between a fill and the queue head when only the fill waits. Mutants are not part of ``make ci``
-yet.
+m14 mixes up the bank's contest between a fill write and the queue head, so a lone head or a lone
+fill waits every other cycle. No data goes wrong, and the ``issue_rate`` test of the bank testbench
+kills it by checking that a bank starts a read, and writes a fill, in every cycle. m28 makes
+ERROR_ADDR_HI unmapped, and the runner now counts the APB driver's PSLVERR mismatch in the write
+error test as the check it is. m23 and m27 widen an address slice that is then cut back to the same four bits
+of a ``core_t``, and eqy proves both copies of ``crl_regs`` equal.
+
+m02 sets the freed-MSHR register of the ingress to all ones in reset. It cannot be killed,
+because the register is read only through the waits of valid table entries and the MSHR wake
+counter, and in the first cycle after reset there is no valid entry, no T3 result and no waiter,
+so the reset value never reaches an output. eqy cannot prove this, because the two designs differ
+in a register's reset value and agree only from reset. We also built a miter of both copies
+started from their reset state and ran ABC's ``dprove`` on it, which fails in the first frame on
+outputs driven by registers without reset. Those hold different values in the two copies while
+their valid bits are low, and the miter does not qualify them, so that is no proof either. With m23 and m27 waived the row cannot be
+waived as well, so ``make mutants`` and ``make ci`` fail on it. It stands in the known issues.
 
 Formal
 ------
@@ -151,20 +190,27 @@ with registers in the harness for anything that spans cycles, and the simulation
 concurrent SVA form of the same rule. The simulator runs each harness under a random testbench of
 6,000 cycles on two seeds.
 
-All proofs are bounded model checks, so they hold for every input sequence up to the depth given,
-counted in clock cycles from reset. Reset is applied only in the first cycle. A full MSHR life
-(allocation, AR, R beat, beat taken, slot load, hand-over and delivery) takes seven cycles, so a
-depth of 14 holds two complete lives of an MSHR, with merges and contention for the slots.
+The read tracker tasks are proved unbounded with ABC's PDR engine (sby mode ``prove``, engine
+``abc pdr``), so they hold in every state reachable from reset. The MSHR file tasks are bounded
+model checks, which hold for every input sequence up to the depth given, counted in clock cycles
+from reset. Reset is applied only in the first cycle of every trace. A full MSHR life (allocation,
+AR, R beat, beat taken, slot load, hand-over and delivery) takes seven cycles when the harness's
+memory answers in the cycle after the AR, which is its shortest latency. A depth of 14 therefore
+holds two complete lives of an MSHR at that latency, with merges, the reuse of a freed MSHR and
+contention for the slots, and a depth of 16 adds the eight-cycle retire window to one life. Longer
+memory latencies are covered only as far as the depth reaches. The result of each task names its
+mode and engine, for example ``PASS prove (abc pdr) in 57s`` or
+``PASS bmc depth 14 (smtbmc bitwuzla) in 107s``.
 
 .. list-table:: Proofs
    :header-rows: 1
-   :widths: 22 12 66
+   :widths: 22 16 62
 
    * - Task
-     - Depth
+     - Mode
      - Properties
    * - MSHR ``control``
-     - 16
+     - bmc, depth 16
      - ALLOC lands only in a free MSHR. The status (valid, target count, has-read) matches the
        reference and never shows more than four targets. A merge lands in an MSHR that is still
        valid and open. No write merges behind a read target. The fill beat is never taken in the
@@ -172,38 +218,44 @@ depth of 14 holds two complete lives of an MSHR, with merges and contention for 
        freed within 8 cycles, the bound given in the MSHR file description (``o_freed`` in the
        same cycle or one of the next seven). The RTL meets 5, and a bound of 4 fails.
    * - MSHR ``delivery_low``, ``delivery_high``
-     - 14
+     - bmc, depth 14
      - One read target, picked by a symbolic tracker index, is delivered on ``o_rdata`` exactly
        once, and only after its MSHR was handed over. Its slot is not freed and its MSHR is not
        allocated again before that. Exactly one slot turns valid after each hand-over. The
        delivered byte, and the byte written to the bank, is the last merged write of that byte
        if there was one and the memory byte otherwise, or zero with SLVERR for an error fill.
+       Every fill write goes to the set and way that its MSHR was allocated with.
    * - Tracker ``order``
-     - 12
+     - prove, PDR
      - Two reads of one ID never send (issue or bypass) out of acceptance order. An entry issues
        only once its data, prefetch acknowledge or error state is present. Allocation never
        takes a valid entry. An entry never sends more beats than its count (one, or AxLEN+1 for an
        error burst), sets the last flag on its last beat, and carries its own ID, partition and
        response.
    * - Tracker ``bound``
-     - 14
+     - prove, PDR
      - An entry that may send is issued within 4 cycles while issue stays enabled. A bound of 3
        fails.
    * - Tracker ``state``
-     - 14
+     - prove, PDR
      - The tracker's own state (valid, head, link and next index, beat counts, partition counts
-       and ``o_part_ok``) matches the reference. The ``order`` task checks these too, because
-       they make its solver runs several times faster.
+       and ``o_part_ok``) matches the reference. The ``order`` task checks these too.
+
+We checked that the new checks can fail. With the MSHR's stored way taken from the line address
+instead of the command, ``delivery_low`` fails on the fill write's set and way at step 8. With
+mutant m12 in the tracker, PDR fails ``order`` at step 6.
 
 Sizes and assumptions
 ~~~~~~~~~~~~~~~~~~~~~
 
-The MSHR file is proved with 4 MSHRs and 16 sets. Its data path is 512 bits wide, so each
+The MSHR file is proved with 4 MSHRs, 4 ways and 16 sets. The way count is the file's
+``WAY_COUNT`` parameter, which defaults to the 16 ways of the package and sets the width of the
+way that each MSHR stores for its fill. Its data path is 512 bits wide, so each
 delivery task follows one byte lane (0 and 63), which is enough because every lane is built by
 the same loop. The MSHR reservations are zero in the proof. The tag pipeline commands follow the
 status outputs of the same cycle: ALLOC names ``o_free_index`` with the permit of its partition,
-MERGE names an open MSHR with fewer than four targets and no read target before a write, and a
-tracker index is not reused while its read is in flight. Memory returns one beat per AR after the
+ALLOC names a way below ``WAY_COUNT``, MERGE names an open MSHR with fewer than four targets and
+no read target before a write, and a tracker index is not reused while its read is in flight. Memory returns one beat per AR after the
 AR, holding it until RREADY. A marker comes once per allocating MSHR from the bank of its set, and
 an invalidate is completed only after it was requested.
 
@@ -212,18 +264,18 @@ the 128 entries of the slice. Allocation follows ``o_part_ok``, with IDs 0 to 3,
 and 1 and error bursts of up to four beats, which with four entries still covers every pattern of
 equal and distinct IDs. Data and prefetch acknowledges come once for a waiting entry, the bypass is
 offered only for a chain head, and the R path frees an entry only after its last beat was sent,
-in any order. The simulation drops the domain limits.
+in any order. The simulation drops the domain limits. The tracker holds no way, so it needs no
+way count.
 
 What is not proved
 ~~~~~~~~~~~~~~~~~~
 
-No proof is unbounded. Induction on the tracker with the invariants of the ``state`` task did not
-finish within five minutes, and induction on the MSHR file was not tried. The way count is
-a package constant (16) and no proof depends on it, so nothing is proved at 4 ways. The fill
-slots' bank write, read data and write-through ports are checked only for the tracked byte and
-target, the error write-through data and the AR order are not checked, and the tag pipeline,
-banks and WBB around these units are not part of any proof. Progress of a fill slot after
-hand-over depends on the ready inputs and is not bounded.
+The MSHR file tasks are bounded. PDR on the ``control`` and ``delivery_low`` tasks did not
+finish within 20 minutes each (it had reached frame 14 and frame 11), and k-induction was not
+tried on them. The fill slots' bank write, read data and write-through ports are checked only for
+the tracked byte and target and the set and way, the error write-through data and the AR order
+are not checked, and the tag pipeline, banks and WBB around these units are not part of any
+proof. Progress of a fill slot after hand-over depends on the ready inputs and is not bounded.
 
 Coverage
 --------

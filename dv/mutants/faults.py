@@ -468,9 +468,9 @@ def pick(count, table_path, header):
 
 
 HEADER = (
-    "# Deliberate one-line RTL bugs for testing the tests. Each is applied only to a copy of rtl/\n"
-    "# under build/mutants, never to the RTL itself. Rows are only added, and a row leaves only\n"
-    "# when it does not build or its line is gone.\n"
+    "# Deliberate one-line RTL bugs, planted on purpose to test the tests. Each is applied only to a\n"
+    "# copy of rtl/ under build/mutants, never to the RTL itself. Rows are only added. A row leaves\n"
+    "# through retired.tsv, with its reason, only when it does not build or its line is gone.\n"
     "id\tfile\tline\tunit\tclass\toperator\told\tnew\ttest\n"
 )
 
