@@ -271,8 +271,9 @@ What is not proved
 ~~~~~~~~~~~~~~~~~~
 
 The MSHR file tasks are bounded. PDR on the ``control`` and ``delivery_low`` tasks did not
-finish within 20 minutes each (it had reached frame 14 and frame 11), and k-induction was not
-tried on them. The fill slots' bank write, read data and write-through ports are checked only for
+finish within 20 minutes each (it had reached frame 14 and frame 11). k-induction of depth 16 on
+``control`` (sby mode ``prove`` with smtbmc) ended undecided, because its induction step fails on
+the retire bound from a state that reset cannot reach, and it was not tried on the delivery tasks. The fill slots' bank write, read data and write-through ports are checked only for
 the tracked byte and target and the set and way, the error write-through data and the AR order
 are not checked, and the tag pipeline, banks and WBB around these units are not part of any
 proof. Progress of a fill slot after hand-over depends on the ready inputs and is not bounded.
