@@ -18,12 +18,13 @@ ROOT = Path(__file__).resolve().parents[2]
 UNIT_BENCH_DEFAULT = ("BUILD_DIR", "build")
 UNIT_BENCHES = {
     "ingress": ("BUILD", "{build}/Vcrl_ingress_tb"),
+    "maint": ("BUILD", "build"),
 }
 
 TIMED_OUT = 124
 MAX_WAIVERS = 2
 
-# A waived survivor stands only while eqy proves its copy equal to the unchanged RTL
+# A survivor listed as equivalent stands only while eqy proves its copy equal to the unchanged RTL
 EQUIVALENCE_CONFIG = """[gold]
 read_slang --ignore-assertions -DSYNTHESIS -F {gold}/crl_default.f --top {top}
 prep -top {top}
@@ -206,8 +207,8 @@ def prove_equivalent(row, gold, gate, work, timeout):
     if status == 0 and re.search(r"DONE \(PASS", log):
         return Outcome("survived", "equivalent by eqy")
     if status == TIMED_OUT:
-        return Outcome("undecided", f"waived, but eqy did not end within {timeout} s")
-    return Outcome("undecided", "waived, but eqy did not prove it equivalent: "
+        return Outcome("undecided", f"listed as equivalent, but eqy did not end within {timeout} s")
+    return Outcome("undecided", "listed as equivalent, but eqy did not prove it: "
                    + (first_line(log, r"DONE|ERROR|[Ff]ailed") or f"exit {status}"))
 
 
@@ -226,7 +227,7 @@ def prepare(work, source):
     return work / "rtl"
 
 
-def run_mutant(row, out, source, timeout, waived):
+def run_mutant(row, out, source, timeout, equivalent):
     start = time.monotonic()
     work = out / row["id"]
     rtl = prepare(work, source)
@@ -240,7 +241,7 @@ def run_mutant(row, out, source, timeout, waived):
     lines[index] = row["new"]
     target.write_text("\n".join(lines))
     outcome = run_test(row["test"], rtl, work, timeout)
-    if outcome.result == "survived" and waived:
+    if outcome.result == "survived" and equivalent:
         outcome = prove_equivalent(row, source, rtl, work, timeout)
     if note:
         outcome.cause = "; ".join(text for text in (note, outcome.cause) if text)
@@ -257,6 +258,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", type=Path, default=ROOT / "dv/mutants/mutants.tsv")
     parser.add_argument("--waivers", type=Path, default=ROOT / "dv/mutants/waivers.tsv")
+    parser.add_argument("--equivalent", type=Path, default=ROOT / "dv/mutants/equivalent.tsv")
     parser.add_argument("--retired", type=Path, default=ROOT / "dv/mutants/retired.tsv")
     parser.add_argument("--out", type=Path, default=ROOT / "build/mutants")
     parser.add_argument("--rtl", type=Path, default=ROOT / "rtl", help="RTL folder that is copied")
@@ -270,11 +272,12 @@ def main():
 
     rows = read_rows(args.table)
     waivers = read_reasons(args.waivers, "waiver")
+    equivalent = read_reasons(args.equivalent, "equivalence")
     retired = read_reasons(args.retired, "retirement")
     known = {row["id"] for row in rows}
-    for ident in list(waivers) + list(retired):
+    for ident in list(waivers) + list(equivalent) + list(retired):
         if ident not in known:
-            print(f"{ident} is waived or retired but not in {args.table}")
+            print(f"{ident} is waived, equivalent or retired but not in {args.table}")
             return 1
     if len(waivers) > MAX_WAIVERS:
         print(f"{len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
@@ -299,7 +302,7 @@ def main():
     tests = sorted({row["test"] for row in rows})
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         baselines = [pool.submit(run_baseline, test, out, args.rtl.resolve(), args.timeout) for test in tests]
-        mutants = [pool.submit(run_mutant, row, out, args.rtl.resolve(), args.timeout, row["id"] in waivers)
+        mutants = [pool.submit(run_mutant, row, out, args.rtl.resolve(), args.timeout, row["id"] in equivalent)
                    for row in rows]
         baseline = dict(future.result() for future in baselines)
         finished = [future.result() for future in mutants]
@@ -312,7 +315,7 @@ def main():
         base = baseline[row["test"]]
         if outcome.result in ("killed", "survived") and base.result != "survived":
             outcome = Outcome("undecided", f"test fails without the mutant ({base.result}: {base.cause})")
-        waiver = waivers.get(row["id"], "")
+        waiver = waivers.get(row["id"]) or equivalent.get(row["id"], "")
         if outcome.result in ("line gone", "not built"):
             leaving.append((row["id"], f"{outcome.result}: {outcome.cause}"))
         elif outcome.result != "killed" and not (outcome.result == "survived" and waiver):
@@ -329,8 +332,10 @@ def main():
     for test in failed_baselines:
         print(f"baseline {test}: {baseline[test].result} {baseline[test].cause}")
 
-    waived = sum(1 for fields in table[1:] if fields[7] == "survived" and fields[9])
-    print(f"{counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived ({waived} waived), "
+    waived = sum(1 for fields in table[1:] if fields[7] == "survived" and fields[0] in waivers)
+    proved = sum(1 for fields in table[1:] if fields[7] == "survived" and fields[0] in equivalent)
+    print(f"{counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived "
+          f"({proved} proved equivalent, {waived} waived), "
           f"{counts.get('not built', 0)} not built")
     others = [f"{counts[name]} {name}" for name in ("line gone", "timed out", "undecided") if counts.get(name)]
     if others:

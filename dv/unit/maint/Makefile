@@ -17,7 +17,11 @@ TB_FILES := $(CURDIR)/tb_maint.sv
 # Builds: name, sets, rounds of the random tests
 RUNS := small:32:6 layout:256:2
 
-.PHONY: test clean
+.PHONY: test build clean
+
+# The simulator compiles at each run, so there is nothing to build ahead
+build:
+	@mkdir -p $(BUILD)
 
 # Every build runs, and the summary adds them up
 test:
