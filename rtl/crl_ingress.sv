@@ -107,18 +107,24 @@ module crl_ingress
   // Request table
   logic       [     ENTRIES-1:0]              valid_r;
   logic       [     ENTRIES-1:0]              valid_nxt;
+  logic       [     ENTRIES-1:0]              valid_kept;
   logic       [     ENTRIES-1:0]              data_r;
   logic       [     ENTRIES-1:0]              data_nxt;
+  logic       [     ENTRIES-1:0]              data_kept;
   logic       [     ENTRIES-1:0]              tail_r;
   logic       [     ENTRIES-1:0]              tail_nxt;
+  logic       [     ENTRIES-1:0]              tail_kept;
   logic       [     ENTRIES-1:0]              in_pipe_r;
   logic       [     ENTRIES-1:0]              in_pipe_nxt;
+  logic       [     ENTRIES-1:0]              in_pipe_kept;
   logic       [     ENTRIES-1:0]              dep_valid_r;
   logic       [     ENTRIES-1:0]              dep_valid_nxt;
+  logic       [     ENTRIES-1:0]              dep_valid_kept;
   table_idx_t                                 dep_index_r        [ENTRIES];
   table_idx_t                                 dep_index_nxt      [ENTRIES];
   wait_kind_e                                 wait_kind_r        [ENTRIES];
   wait_kind_e                                 wait_kind_nxt      [ENTRIES];
+  wait_kind_e                                 wait_kind_kept     [ENTRIES];
   logic       [WAIT_INDEX_W-1:0]              wait_index_r       [ENTRIES];
   logic       [WAIT_INDEX_W-1:0]              wait_index_nxt     [ENTRIES];
   issue_op_t                                  op_r               [ENTRIES];
@@ -143,6 +149,10 @@ module crl_ingress
   logic       [       PARTS-1:0]              part_empty;
   logic       [       PARTS-1:0]              part_single;
   logic                                       spare_used;
+  logic                                       ar_spare_used;
+  logic                                       aw_spare_used;
+  logic                                       ar_finish_part;
+  logic                                       aw_finish_part;
   logic                                       spare_freed;
   logic       [       PARTS-1:0]              alloc_part;
   logic       [       PARTS-1:0]              finish_part;
@@ -167,6 +177,8 @@ module crl_ingress
   logic                                       read_first_r;
   logic                                       read_first_nxt;
   logic                                       alloc;
+  logic                                       alloc_ar;
+  logic                                       alloc_aw;
   logic       [     ENTRIES-1:0]              free_onehot;
   table_idx_t                                 free_index;
   issue_op_t                                  new_op;
@@ -179,7 +191,8 @@ module crl_ingress
   logic       [     ENTRIES-1:0]              aw_line_match;
   logic       [     ENTRIES-1:0]              ar_line_hit;
   logic       [     ENTRIES-1:0]              aw_line_hit;
-  logic       [     ENTRIES-1:0]              line_match;
+  logic                                       ar_line_any;
+  logic                                       aw_line_any;
   logic                                       dep_hit;
   table_idx_t                                 dep_index_new;
 
@@ -193,6 +206,7 @@ module crl_ingress
   // Issue
   logic       [     ENTRIES-1:0]              issuable_r;
   logic       [     ENTRIES-1:0]              issuable_nxt;
+  logic       [     ENTRIES-1:0]              issuable_kept;
   logic       [     ENTRIES-1:0]              eligible;
   logic       [       PARTS-1:0][ENTRIES-1:0] part_members;
   logic       [       PARTS-1:0]              part_request;
@@ -273,7 +287,9 @@ module crl_ingress
   assign o_tracker_alloc = '{id: i_s_arid, part: ar_user.part, error: ar_error, len: i_s_arlen};
 
   // New table entry
-  assign alloc = (take_ar && !ar_error) || (take_aw && !aw_error);
+  assign alloc_ar = take_ar && !ar_error;
+  assign alloc_aw = take_aw && !aw_error;
+  assign alloc = alloc_ar || alloc_aw;
 
   // Lowest free entry
   always_comb begin
@@ -323,10 +339,11 @@ module crl_ingress
     end
     ar_line_hit = valid_r & tail_r & ~finish_onehot & ar_line_match;
     aw_line_hit = valid_r & tail_r & ~finish_onehot & aw_line_match;
-    line_match  = take_ar ? ar_line_hit : aw_line_hit;
+    ar_line_any = ar_line_hit != '0;
+    aw_line_any = aw_line_hit != '0;
   end
 
-  assign dep_hit = take_ar ? ar_line_hit != '0 : aw_line_hit != '0;
+  assign dep_hit = take_ar ? ar_line_any : aw_line_any;
   assign dep_index_new = take_ar ? index_of(ar_line_hit) : index_of(aw_line_hit);
 
   // Write order, W beats and B
@@ -377,8 +394,9 @@ module crl_ingress
   // path off the fan-out of the entry state
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      issuable_nxt[i] = valid_nxt[i] && data_nxt[i] && !dep_valid_nxt[i] &&
-          (wait_kind_nxt[i] == WAIT_NONE);
+      issuable_kept[i] = valid_kept[i] && data_kept[i] && !dep_valid_kept[i] &&
+          (wait_kind_kept[i] == WAIT_NONE);
+      issuable_nxt[i] = free_onehot[i] ? alloc_ar && !ar_line_any : issuable_kept[i];
       eligible[i] = issuable_r[i] && !in_pipe_r[i];
     end
   end
@@ -499,11 +517,11 @@ module crl_ingress
 
   // Entry next state
   always_comb begin
-    valid_nxt = valid_r;
-    data_nxt = data_r;
-    tail_nxt = tail_r;
-    in_pipe_nxt = in_pipe_r;
-    dep_valid_nxt = dep_valid_r;
+    valid_kept = valid_r;
+    data_kept = data_r;
+    tail_kept = tail_r;
+    in_pipe_kept = in_pipe_r;
+    dep_valid_kept = dep_valid_r;
     dep_index_nxt = dep_index_r;
     op_nxt = op_r;
     part_onehot_nxt = part_onehot_r;
@@ -511,40 +529,29 @@ module crl_ingress
     older_same_nxt = older_same_r;
 
     for (int i = 0; i < ENTRIES; i++) begin
-      wait_kind_nxt[i]  = woken[i] ? WAIT_NONE : kind_now[i];
+      wait_kind_kept[i] = woken[i] ? WAIT_NONE : kind_now[i];
       wait_index_nxt[i] = index_now[i];
       if (finish && (dep_index_r[i] == result_r.entry)) begin
-        dep_valid_nxt[i] = 1'b0;
+        dep_valid_kept[i] = 1'b0;
       end
     end
 
     if (result_valid_r) begin
-      in_pipe_nxt[result_r.entry] = 1'b0;
+      in_pipe_kept[result_r.entry] = 1'b0;
     end
     if (finish) begin
-      valid_nxt[result_r.entry] = 1'b0;
-      tail_nxt[result_r.entry]  = 1'b0;
+      valid_kept[result_r.entry] = 1'b0;
+      tail_kept[result_r.entry]  = 1'b0;
     end
 
     if (issue) begin
-      in_pipe_nxt |= issue_pick;
+      in_pipe_kept |= issue_pick;
     end
 
     if (wdata_valid) begin
-      data_nxt[wdata_entry] = 1'b1;
+      data_kept[wdata_entry] = 1'b1;
       op_nxt[wdata_entry].full_line = &i_s_wstrb;
       op_nxt[wdata_entry].no_strobe = ~|i_s_wstrb;
-    end
-
-    // A new entry is younger than every valid one
-    if (alloc) begin
-      valid_nxt[free_index] = 1'b1;
-      data_nxt[free_index] = take_ar;
-      tail_nxt[free_index] = 1'b1;
-      in_pipe_nxt[free_index] = 1'b0;
-      dep_valid_nxt[free_index] = dep_hit;
-      wait_kind_nxt[free_index] = WAIT_NONE;
-      tail_nxt &= ~line_match;
     end
 
     // The payload and the age row and column of the lowest free entry are written in every
@@ -569,6 +576,31 @@ module crl_ingress
     end
   end
 
+  // New entry, younger than every valid one
+  // The kept state is worked out without the acceptance, and the slot choice only selects
+  // between it and the new entry's bits. The tail bits are prepared for both channels.
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (alloc && free_onehot[i]) begin
+        valid_nxt[i] = 1'b1;
+        data_nxt[i] = take_ar;
+        in_pipe_nxt[i] = 1'b0;
+        dep_valid_nxt[i] = dep_hit;
+        wait_kind_nxt[i] = WAIT_NONE;
+      end else begin
+        valid_nxt[i] = valid_kept[i];
+        data_nxt[i] = data_kept[i];
+        in_pipe_nxt[i] = in_pipe_kept[i];
+        dep_valid_nxt[i] = dep_valid_kept[i];
+        wait_kind_nxt[i] = wait_kind_kept[i];
+      end
+    end
+
+    if (alloc_ar) tail_nxt = (tail_kept & ~ar_line_hit) | free_onehot;
+    else if (alloc_aw) tail_nxt = (tail_kept & ~aw_line_hit) | free_onehot;
+    else tail_nxt = tail_kept;
+  end
+
   // Valid entries of the partition of each address channel
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -579,11 +611,17 @@ module crl_ingress
 
   // Occupancy next state. A new entry uses up a spare one unless its partition was empty, and
   // a freed entry becomes spare unless it leaves its partition empty.
-  assign alloc_part = ({PARTS{take_ar && !ar_error}} & ar_part_onehot) |
-      ({PARTS{take_aw && !aw_error}} & aw_part_onehot);
+  assign alloc_part = ({PARTS{alloc_ar}} & ar_part_onehot) | ({PARTS{alloc_aw}} & aw_part_onehot);
   assign finish_part = finish ? part_onehot_r[result_r.entry] : '0;
-  assign spare_used = (alloc_part & ~part_empty) != '0;
-  assign spare_freed = (finish_part & (~part_single | alloc_part)) != '0;
+
+  // The flags of both channels are ready before the slot choice, which only selects one
+  assign ar_spare_used = (ar_part_onehot & ~part_empty) != '0;
+  assign aw_spare_used = (aw_part_onehot & ~part_empty) != '0;
+  assign ar_finish_part = (ar_part_onehot & finish_part) != '0;
+  assign aw_finish_part = (aw_part_onehot & finish_part) != '0;
+  assign spare_used = (alloc_ar && ar_spare_used) || (alloc_aw && aw_spare_used);
+  assign spare_freed = ((finish_part & ~part_single) != '0) || (alloc_ar && ar_finish_part) ||
+      (alloc_aw && aw_finish_part);
 
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
@@ -708,10 +746,14 @@ module crl_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n) part_total == $countones(valid_r));
   a_table_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> !valid_r[free_index]);
+  a_table_alloc_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> free_onehot != '0);
   a_table_share :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(spare_r) == spare_expected);
-  a_single_tail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(line_match));
+  a_single_ar_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ar_line_hit));
+  a_single_aw_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(aw_line_hit));
   a_part_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) part_consistent == '1);
   a_issuable :

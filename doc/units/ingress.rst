@@ -65,7 +65,7 @@ Each entry holds the issue fields of its request (``issue_op_t``), a one-hot cop
 
 An entry is eligible when it is valid, has its data, has no dependency, is not in the pipeline and is awake. All of these but the pipeline bit are kept in one registered flag per entry, loaded from the next state, so the issue path starts from two registers per entry.
 
-The payload fields, the partition copy and the age row and column of the lowest free entry are written in every cycle, whether a request is taken or not. Only valid entries read them, and the acceptance, which depends on the address channel inputs, then steers only the last mux in front of these registers. The fields of an AR and an AW request, and their same-line hazard, are built apart for the same reason.
+The payload fields, the partition copy and the age row and column of the lowest free entry are written in every cycle, whether a request is taken or not. Only valid entries read them, and the acceptance, which depends on the address channel inputs, then steers only the last mux in front of these registers. The fields of an AR and an AW request, and their same-line hazard, are built apart for the same reason. The control bits follow the same rule. The next valid, data, dependency, wait and issue-eligibility bits of every entry are first worked out as if nothing were accepted, and the tail bits and the spare count step are prepared once for an AR and once for an AW, so the slot choice only selects the result for the lowest free entry.
 
 Everything that asks which partition an entry belongs to uses the one-hot copy, written when the entry is accepted. The request of partition p to the arbiter is the OR of the eligible entries whose copy has bit p set, and the same AND-OR gives the partition flags that the capacity wakes look at. This keeps the issue path free of any logic that indexes a vector with a field of each entry in turn, which would build a chain through all 32 entries.
 
