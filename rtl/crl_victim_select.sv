@@ -16,8 +16,10 @@ module crl_victim_select
 );
 
   localparam rrpv_t RRPV_DISTANT = '1;
+  localparam int unsigned RRPV_VALUES = 1 << $bits(rrpv_t);
 
   way_mask_t invalid_candidates;
+  way_mask_t candidates_at      [RRPV_VALUES];
   rrpv_t     oldest;
   rrpv_t     age_step;
   way_mask_t oldest_candidates;
@@ -25,25 +27,36 @@ module crl_victim_select
   way_mask_t lowest_one_hot;
 
   // Oldest candidate RRPV
+  // Every RRPV value gets its own candidate mask, so the search is one OR over the ways and a
+  // short priority over the values instead of a compare chain through the 16 ways.
   always_comb begin
-    oldest = '0;
-    for (int way = 0; way < WAYS; way++) begin
-      if (i_candidates[way] && i_state[way].rrpv > oldest) begin
-        oldest = i_state[way].rrpv;
+    for (int value = 0; value < RRPV_VALUES; value++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        candidates_at[value][way] = i_candidates[way] && (i_state[way].rrpv == rrpv_t'(value));
       end
     end
-  end
 
-  always_comb begin
-    for (int way = 0; way < WAYS; way++) begin
-      oldest_candidates[way] = i_candidates[way] && (i_state[way].rrpv == oldest);
+    oldest = '0;
+    oldest_candidates = candidates_at[0];
+    for (int value = 1; value < RRPV_VALUES; value++) begin
+      if (candidates_at[value] != '0) begin
+        oldest = rrpv_t'(value);
+        oldest_candidates = candidates_at[value];
+      end
     end
   end
 
   assign invalid_candidates = i_candidates & ~i_valid;
   assign chosen_mask = (invalid_candidates != '0) ? invalid_candidates : oldest_candidates;
-  assign lowest_one_hot = chosen_mask & (~chosen_mask + WAYS'(1));
-  assign o_found = (i_candidates != '0);
+
+  // Lowest chosen way
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      lowest_one_hot[way] = chosen_mask[way] && ((chosen_mask & WAYS'((1 << way) - 1)) == '0);
+    end
+  end
+
+  assign o_found   = (i_candidates != '0);
   assign o_one_hot = lowest_one_hot;
 
   always_comb begin

@@ -133,7 +133,7 @@ The candidate ways of an allocation are the ways its partition may allocate, les
 
 The limits are checked in T2 against flags that hold every older allocation except the one in T3, which T3 checks. The counters take a T3 change one cycle later from a register, so the flags are compared one cycle ahead for each change that the register can hold (one more line, none, one fewer) and the flag of the change actually made is picked.
 
-The lowest invalid candidate wins. Otherwise every candidate ages by 3 minus the largest candidate RRPV, and the lowest candidate that then has RRPV 3 wins. Other ways keep their RRPV. For example, with candidate RRPVs 1, 2, 0 and 2 on ways 0 to 3 every candidate ages by 1, the word becomes 2, 3, 1, 3, and way 1 is the victim.
+The lowest invalid candidate wins. Otherwise every candidate ages by 3 minus the largest candidate RRPV, and the lowest candidate that then has RRPV 3 wins. Other ways keep their RRPV. For example, with candidate RRPVs 1, 2, 0 and 2 on ways 0 to 3 every candidate ages by 1, the word becomes 2, 3, 1, 3, and way 1 is the victim. The largest candidate RRPV is not searched way by way. Each of the four RRPV values has its own candidate mask, the largest value with a candidate picks its mask, and the lowest way of the chosen mask is found in parallel for all 16 ways, so the candidate mask reaches the victim through a few gates rather than a compare chain.
 
 The new line is inserted with its reuse bit clear, and it is dirty when a write allocated it. A demand read hit sets RRPV 0 and the reuse bit, a write hit also sets dirty, and a prefetch hit changes nothing. An internal invalidate clears the valid, dirty and reuse bits of its way and keeps its RRPV.
 
