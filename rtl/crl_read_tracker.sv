@@ -109,6 +109,8 @@ module crl_read_tracker
   entry_mask_t                    linked_r;
   entry_mask_t                    last_r;
   entry_mask_t                    rotate_mask_r;
+  entry_mask_t                    head_now;
+  entry_mask_t                    issued_now;
   axi_id_t                        id_r          [ENTRIES];
   part_t                          part_r        [ENTRIES];
   logic         [      LEN_W-1:0] beats_r       [ENTRIES];
@@ -131,9 +133,14 @@ module crl_read_tracker
   end
 
   // Chain state for each source
+  // The head bit is taken by a one-hot compare with every entry rather than an index mux,
+  // because the bypass decision waits for it and the source line index arrives late.
+  entry_mask_t lookup_onehot[LOOKUPS];
+
   always_comb begin
     for (int k = 0; k < LOOKUPS; k++) begin
-      o_lookup_head[k] = head_r[i_lookup_index[k]];
+      lookup_onehot[k] = entry_mask_t'(1) << i_lookup_index[k];
+      o_lookup_head[k] = |(head_now & lookup_onehot[k]);
       o_lookup_id[k]   = id_r[i_lookup_index[k]];
       o_lookup_part[k] = part_r[i_lookup_index[k]];
     end
@@ -150,7 +157,7 @@ module crl_read_tracker
   part_t       issue_part;
 
   always_comb begin
-    eligible       = valid_r & head_r & ready_r & ~issued_r;
+    eligible       = valid_r & head_now & ready_r & ~issued_now;
     eligible_upper = eligible & rotate_mask_r;
     issue_onehot   = (eligible_upper != '0) ? lowest_set(eligible_upper) : lowest_set(eligible);
     issue_fire     = i_issue_enable && (eligible != '0);
@@ -177,14 +184,12 @@ module crl_read_tracker
   entry_mask_t data_onehot;
   entry_mask_t ack_onehot;
   entry_mask_t release_onehot;
-  entry_mask_t bypass_onehot;
   entry_mask_t issued_onehot;
 
   always_comb begin
     data_onehot    = i_data_valid ? entry_mask_t'(1) << i_data_tracker : '0;
     ack_onehot     = i_prefetch_ack_valid ? entry_mask_t'(1) << i_prefetch_ack : '0;
     release_onehot = i_free_valid ? entry_mask_t'(1) << i_free_index : '0;
-    bypass_onehot  = i_data_bypass ? data_onehot : '0;
     issued_onehot  = issue_going & last_r;
   end
 
@@ -196,43 +201,115 @@ module crl_read_tracker
   end
 
   // Chain tail of the new ID. At most one entry per ID is valid, not issued and not linked.
+  // A new read links even behind a tail that takes the bypass in the same cycle, and gets the
+  // head from the bypass hand-over a cycle later.
   entry_mask_t tail_hit;
   entry_mask_t tail_link;
+  logic        tail_data;
   logic        alloc_link;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      tail_hit[e] = valid_r[e] && !issued_r[e] && !linked_r[e] && (id_r[e] == i_alloc.id);
+      tail_hit[e] = valid_r[e] && !issued_now[e] && !linked_r[e] && (id_r[e] == i_alloc.id);
     end
-    tail_link  = i_alloc_valid ? tail_hit & ~issued_onehot & ~bypass_onehot : '0;
+    tail_link  = i_alloc_valid ? tail_hit & ~issued_onehot : '0;
     alloc_link = tail_link != '0;
+    tail_data  = (tail_hit & data_onehot) != '0;
   end
 
   // Head hand-over
-  // A bypassed or finished head hands the head to the entry whose predecessor it is. Every
-  // entry that is valid and not a head has a predecessor, so each compares its own prev_r with
-  // the old head, and neither the data index nor the issue pick passes a 128-way mux of
-  // next_r. The compare is made with the line of every source, because the source pick comes
-  // too late for it.
-  entry_mask_t  pass_onehot;
-  entry_mask_t  lookup_pass      [LOOKUPS];
+  // A finished head hands the head to the entry whose predecessor it is. Every entry that is
+  // valid and not a head has a predecessor, so each compares its own prev_r with the old head,
+  // and the issue pick passes no 128-way mux of next_r.
   entry_mask_t  issue_pass;
+  entry_mask_t  pass_onehot;
   logic         issue_hands_over;
   tracker_idx_t tail_index;
 
   always_comb begin
     issue_hands_over = (issued_onehot & linked_r) != '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      for (int k = 0; k < LOOKUPS; k++) begin
-        lookup_pass[k][e] = valid_r[e] && !head_r[e] && (prev_r[e] == i_lookup_index[k]);
-      end
-      issue_pass[e] = valid_r[e] && !head_r[e] && (prev_r[e] == o_issue_index);
+      issue_pass[e] = valid_r[e] && !head_now[e] && (prev_r[e] == o_issue_index);
     end
     pass_onehot = issue_hands_over ? issue_pass : '0;
-    for (int k = 0; k < LOOKUPS; k++) begin
-      if (i_bypass_lookup[k]) pass_onehot |= lookup_pass[k];
+    tail_index  = index_of(tail_hit);
+  end
+
+  // Bypass and new head, applied a cycle late
+  // The bypass decision and the link of a new read come too late in the cycle to reach the
+  // head and issued bits of all 128 entries, so each drives only one register per group of 8
+  // entries, set for the groups its masks touch. The masks are registered on their own, and
+  // head_now and issued_now merge them in the next cycle, so every reader sees the same bits
+  // as with an immediate update. The group registers differ in their inputs, so synthesis
+  // keeps them apart and no register drives more than 8 entries.
+  entry_mask_t               bypass_entry_r;
+  entry_mask_t               bypass_next_r;
+  entry_mask_t               new_entry_r;
+  logic        [ GROUPS-1:0] bypass_issued_r;
+  logic        [ GROUPS-1:0] bypass_head_r;
+  logic        [ GROUPS-1:0] new_head_r;
+  entry_mask_t               data_pass;
+  entry_mask_t               bypass_next;
+  logic        [ GROUPS-1:0] data_group;
+  logic        [ GROUPS-1:0] free_group;
+  entry_mask_t               lookup_pass      [LOOKUPS];
+  logic        [LOOKUPS-1:0] tail_lookup;
+  logic        [ GROUPS-1:0] lookup_next_group[LOOKUPS];
+  logic        [ GROUPS-1:0] bypass_head_nxt;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      head_now[e] = head_r[e] || (bypass_head_r[e/GROUP] && bypass_next_r[e]) ||
+          (new_head_r[e/GROUP] && new_entry_r[e]);
+      issued_now[e] = issued_r[e] || (bypass_issued_r[e/GROUP] && bypass_entry_r[e]);
     end
-    tail_index = index_of(tail_hit);
+  end
+
+  // A new read linked behind the bypassed tail is its successor
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      data_pass[e] = valid_r[e] && !head_now[e] && (prev_r[e] == i_data_tracker);
+    end
+    bypass_next = data_pass | (tail_data ? alloc_onehot : '0);
+    for (int g = 0; g < GROUPS; g++) begin
+      data_group[g] = |data_onehot[g*GROUP+:GROUP];
+      free_group[g] = |free_onehot[g*GROUP+:GROUP];
+    end
+  end
+
+  // Groups of the successors, found for the line of every source, because the source pick
+  // comes too late for the compares
+  always_comb begin
+    bypass_head_nxt = '0;
+    for (int k = 0; k < LOOKUPS; k++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        lookup_pass[k][e] = valid_r[e] && !head_now[e] && (prev_r[e] == i_lookup_index[k]);
+      end
+      tail_lookup[k] = (tail_hit & lookup_onehot[k]) != '0;
+      for (int g = 0; g < GROUPS; g++) begin
+        lookup_next_group[k][g] = (lookup_pass[k][g*GROUP+:GROUP] != '0) ||
+            (i_alloc_valid && tail_lookup[k] && free_group[g]);
+      end
+      if (i_bypass_lookup[k]) bypass_head_nxt |= lookup_next_group[k];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bypass_issued_r <= '0;
+      bypass_head_r   <= '0;
+      new_head_r      <= '0;
+    end else begin
+      bypass_issued_r <= i_data_bypass ? data_group : '0;
+      bypass_head_r   <= bypass_head_nxt;
+      new_head_r      <= (i_alloc_valid && !alloc_link) ? free_group : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bypass_entry_r <= data_onehot;
+    bypass_next_r  <= bypass_next;
+    new_entry_r    <= free_onehot;
   end
 
   // Control state
@@ -249,14 +326,14 @@ module crl_read_tracker
       rotate_mask_r <= '0;
     end else begin
       valid_r <= (valid_r | alloc_onehot) & ~release_onehot;
-      head_r <= (head_r & ~alloc_onehot) | (alloc_link ? '0 : alloc_onehot) | pass_onehot;
+      head_r <= (head_now & ~alloc_onehot) | pass_onehot;
       ready_r <= (ready_r & ~alloc_onehot) | (i_alloc.error ? alloc_onehot : '0) | data_onehot |
           ack_onehot;
       zero_r <= (zero_r & ~(alloc_onehot | data_onehot)) | (i_alloc.error ? alloc_onehot : '0) |
           (i_data_error ? data_onehot : '0) | ack_onehot;
       error_r <= (error_r & ~(alloc_onehot | data_onehot | ack_onehot)) |
           (i_alloc.error ? alloc_onehot : '0) | (i_data_error ? data_onehot : '0);
-      issued_r <= (issued_r & ~alloc_onehot) | bypass_onehot | issued_onehot;
+      issued_r <= (issued_now & ~alloc_onehot) | issued_onehot;
       linked_r <= (linked_r & ~alloc_onehot) | tail_link;
 
       // Single-beat reads start on their last beat, error bursts when one beat is left
@@ -390,9 +467,20 @@ module crl_read_tracker
   logic         [UNMET_SUM_W-1:0] unmet_sum_check;
   logic         [      PARTS-1:0] part_ok_check;
 
+  // Head bits after an immediate update, kept for the late bypass checks only
+  entry_mask_t                    next_head_check;
+  logic         [     GROUPS-1:0] next_group_check;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) next_group_check[g] = |bypass_next[g*GROUP+:GROUP];
+  end
+
+  assign next_head_check = (head_now & ~alloc_onehot) | pass_onehot |
+      (alloc_link ? '0 : alloc_onehot) | bypass_next;
+
   // Successor and beat count of the picked entry, kept for the checks only
-  tracker_idx_t                   next_r               [ENTRIES];
-  logic         [      LEN_W-1:0] issue_beats;
+  tracker_idx_t             next_r      [ENTRIES];
+  logic         [LEN_W-1:0] issue_beats;
 
   assign issue_index = o_issue_index;
   assign issue_beats = beats_r[issue_index];
@@ -414,11 +502,11 @@ module crl_read_tracker
     issue_older_pending  = 1'b0;
     bypass_older_pending = 1'b0;
     for (int e = 0; e < ENTRIES; e++) begin
-      if (valid_r[e] && !issued_r[e] && (id_r[e] == id_r[issue_index]) &&
+      if (valid_r[e] && !issued_now[e] && (id_r[e] == id_r[issue_index]) &&
           (alloc_seq_r[e] < alloc_seq_r[issue_index])) begin
         issue_older_pending = 1'b1;
       end
-      if (valid_r[e] && !issued_r[e] && (id_r[e] == id_r[i_data_tracker]) &&
+      if (valid_r[e] && !issued_now[e] && (id_r[e] == id_r[i_data_tracker]) &&
           (alloc_seq_r[e] < alloc_seq_r[i_data_tracker])) begin
         bypass_older_pending = 1'b1;
       end
@@ -463,10 +551,10 @@ module crl_read_tracker
       i_data_valid && i_prefetch_ack_valid |-> i_data_tracker != i_prefetch_ack);
   a_bypass_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_data_bypass |-> i_data_valid && head_r[i_data_tracker]);
+      i_data_bypass |-> i_data_valid && head_now[i_data_tracker] && !issued_now[i_data_tracker]);
   a_free_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_free_valid |-> valid_r[i_free_index] && issued_r[i_free_index]);
+      i_free_valid |-> valid_r[i_free_index] && issued_now[i_free_index]);
   a_free_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       free_count_r == COUNT_W'(ENTRIES - $countones(
@@ -482,11 +570,18 @@ module crl_read_tracker
     a_bypass_source :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_bypass_lookup[k] |-> i_lookup_index[k] == i_data_tracker);
-    a_bypass_successor :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_bypass_lookup[k] |-> lookup_pass[k] == (linked_r[i_data_tracker] ?
-            entry_mask_t'(1) << next_r[i_data_tracker] : '0));
   end
+  a_bypass_successor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_data_bypass |-> data_pass == (linked_r[i_data_tracker] ?
+          entry_mask_t'(1) << next_r[i_data_tracker] : '0));
+  a_bypass_head_groups :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bypass_head_nxt == (i_data_bypass ? next_group_check : '0));
+  a_bypass_late_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_data_bypass |=> head_now == $past(
+      next_head_check
+  ));
   a_issue_successor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_hands_over |-> issue_pass == entry_mask_t'(1) << next_r[issue_index]);

@@ -21,11 +21,13 @@ Tracker entries and ID chains
 
 Ingress allocates an entry when it accepts a read. It takes the entry at ``o_free_index`` (the lowest free one, found from the registered valid bits) and passes the ID, partition, error flag and AxLEN. When an older read with the same ID is still waiting to issue, the new entry links behind it. Otherwise the new entry is the head of its chain.
 
-A new read finds the tail of its chain by comparing its ID with every valid entry that has neither issued nor been linked. At most one entry matches, so the match is used as a one-hot mask and never encoded to an index. If that tail issues its last beat or takes the bypass in the same cycle, the new read becomes a head at once.
+A new read finds the tail of its chain by comparing its ID with every valid entry that has neither issued nor been linked. At most one entry matches, so the match is used as a one-hot mask and never encoded to an index. If that tail issues its last beat in the same cycle, the new read becomes a head at once. If the tail takes the bypass in that cycle, the new read still links behind it and takes the head from the bypass hand-over described below.
 
 Only a chain head may issue. We hand the head on when the last beat of the old head has been issued into the R path, not when RREADY takes it, because the path after issue is in order. A chain of buffered hits on one ID therefore leaves at one beat per cycle.
 
-The entries do not point to their successors. Every linked entry keeps the index of its predecessor, and when a head leaves its chain each entry compares that index with the old head, so the hand-over passes no 128-way mux. For a bypass the compare is made with the line offered by each of the three sources, and the source pick only selects among the three results. The issue updates (``issued_r``, ``last_r``, ``beats_r``) are taken per entry from the one-hot pick, so no flag of the picked entry is reduced before they are written.
+The entries do not point to their successors. Every linked entry keeps the index of its predecessor, and when a head leaves its chain each entry compares that index with the old head, so the hand-over passes no 128-way mux. For a bypass the compare is made with the tracker index of the picked line. The issue updates (``issued_r``, ``last_r``, ``beats_r``) are taken per entry from the one-hot pick, so no flag of the picked entry is reduced before they are written.
+
+The bypass decision and the link of a new read are settled late in the cycle, too late to reach the head and issued bits of all 128 entries through a fan-out tree. We therefore apply them a cycle late. The entry of the offered line, its successor mask (including a new read that links behind it in the same cycle) and the lowest free entry are registered in every cycle without waiting for the decision, and the decision itself and the new read's head bit each load one register per group of eight entries, set for the groups that their masks touch. The groups of the successor are found for the line of every source, like the head bit, so that the pick only selects among three results. In the next cycle ``head_now`` and ``issued_now`` merge these registers into ``head_r`` and ``issued_r``, and every reader (issue pick, hand-over compares, chain tail and head lookup) uses the merged bits, so the behaviour is that of an immediate update. The merged bits are written back into ``head_r`` and ``issued_r`` at the end of that cycle.
 
 The allocation limits below are also registered ahead. Because the allocation and the release come late in the cycle, every count and compare is worked out for each step it can take (up, down or none, and a net step of -2 to +2 for the free count against the unmet sum), and the events only select among the results.
 
@@ -38,13 +40,17 @@ The allocation limits below are also registered ahead. Because the allocation an
    * - ``valid_r``
      - Entry holds a read, cleared when the last beat is taken on R
    * - ``head_r``
-     - Entry heads its ID chain
+     - Entry heads its ID chain, not counting a bypass or allocation of the previous cycle
    * - ``ready_r``
      - Data, prefetch completion or error state is present
    * - ``zero_r``, ``error_r``
      - Beats carry zero data, beats carry SLVERR
    * - ``issued_r``
-     - Last beat has entered the R path, so the entry has left its chain
+     - Last beat has entered the R path, so the entry has left its chain, not counting a bypass of the previous cycle
+   * - ``bypass_r``, ``bypass_entry_r``, ``bypass_next_r``
+     - A bypass was taken in the previous cycle (one copy per group of eight entries), its entry, and the entry that takes over its head
+   * - ``new_head_r``, ``new_entry_r``
+     - The read allocated in the previous cycle heads its chain (one copy per group), and the entry it took
    * - ``linked_r``, ``prev_r``
      - A younger read of the same ID follows, and the index of the read this one follows
    * - ``beats_r``, ``last_r``
@@ -62,7 +68,7 @@ Data comes from the banks (hits), the fill slots (read targets of a fill) and th
 
 A line whose entry heads its chain goes straight to the R path (the bypass) when no buffer read is in flight and at most one beat is waiting in the path. An unloaded hit taken in cycle c is therefore valid on R in cycle c+1. Any other line is read back from the buffer at its tracker index when the entry issues.
 
-The bypass decision is the tight path of the unit, so we keep the source pick out of it as far as we can. The tracker looks up the head bit, ID and partition of the line offered by each source in parallel, and the pick only selects among the three results. Every line without an error is written to the buffer, also when it takes the bypass, because the write enable then does not wait for the decision and a bypassed entry never reads its line back.
+The bypass decision is the tight path of the unit, so we keep the source pick out of it as far as we can. The tracker looks up the head bit, ID and partition of the line offered by each source in parallel, and the pick only selects among the three results. The head bit is found by a one-hot compare of the source's tracker index with every entry rather than by a 128:1 mux. Every line without an error is written to the buffer, also when it takes the bypass, because the write enable then does not wait for the decision and a bypassed entry never reads its line back.
 
 R path
 ~~~~~~
