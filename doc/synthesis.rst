@@ -137,7 +137,7 @@ Results
 
 Slacks are from the synthesis timer (ideal clock, wires estimated by fan-out) and the layout
 estimate from the synthesis tool's model of placement and clock tree. Negative numbers are misses.
-Both columns were measured on the same RTL. It differs from the current one only in the read tracker, whose limit compare is now selected one-hot instead of by index, and neither run was repeated after that change.
+The figures below were measured with ``make synth`` and ``make synth-small`` on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -146,11 +146,11 @@ Both columns were measured on the same RTL. It differs from the current one only
      - Full size (``make synth``)
      - Layout size (``make synth-small``)
    * - Cells
-     - 375,924
-     - 309,147
+     - 380,093
+     - 310,302
    * - Flops
-     - 72,772
-     - 67,149
+     - 73,865
+     - 68,236
    * - Latches
      - 0
      - 0
@@ -158,17 +158,17 @@ Both columns were measured on the same RTL. It differs from the current one only
      - 377
      - 143
    * - Area (um2)
-     - 883,107
-     - 157,203
+     - 883,983
+     - 157,715
    * - Worst slack (ps)
-     - -480
-     - -340
+     - -186
+     - -232
    * - Total negative slack (ps)
-     - -90,515
-     - -37,760
+     - -9,748
+     - -66,746
    * - Layout estimate (ps)
-     - +7
-     - +9
+     - +4
+     - +8
 
 Worst slack and failing endpoints of each unit. A path belongs to the unit of its endpoint. The
 first two columns are from ``make synth`` on the tree before the changes described below, and
@@ -185,67 +185,67 @@ the others from ``make synth`` and ``make synth-small`` on the current RTL.
      - Layout size (ps)
      - Failing
    * - u_ingress
-     - -85
-     - 118
      - -107
      - 31
-     - -73
-     - 28
+     - +15
+     - 0
+     - +98
+     - 0
    * - u_tag_pipe
-     - -159
-     - 56
      - -305
      - 84
-     - -340
-     - 85
+     - -67
+     - 53
+     - -232
+     - 58
    * - u_mshr_file
-     - +26
-     - 0
      - +82
      - 0
-     - +261
+     - -4
+     - 1
+     - +205
      - 0
    * - u_data_banks
-     - +102
-     - 0
      - +171
      - 0
-     - +31
+     - +147
+     - 0
+     - +99
      - 0
    * - u_wbb
-     - -126
-     - 189
      - +184
      - 0
-     - +134
+     - +107
+     - 0
+     - +114
      - 0
    * - u_responses
-     - -237
-     - 904
      - -480
      - 219
-     - -231
-     - 128
+     - -186
+     - 184
+     - -178
+     - 180
    * - u_regs
-     - +84
-     - 0
      - +42
      - 0
-     - +7
-     - 0
+     - -11
+     - 10
+     - -160
+     - 643
    * - top
-     - +123
-     - 0
      - +257
      - 0
-     - +206
+     - +220
+     - 0
+     - +149
      - 0
    * - ports
-     - +389
-     - 0
      - -39
      - 1
-     - +194
+     - +90
+     - 0
+     - +128
      - 0
 
 The units keep the late decisions away from wide logic. Counters that T3 changes store the T3
@@ -254,24 +254,21 @@ for each value that the stored event can take. The MSHR file and the WBB apply t
 one cycle late and show the waiting command in their status, and the data banks drive their
 macros from registers in copies.
 
-The changes measured above are these. The WBB keeps its pending RAM write and its all-strobes
-flag per entry in registers of their own, so the full flag that T3 reads comes from registers
-and the RAM write enable, which drives twelve macros, has no logic behind it. The drain launch
-is one-hot, and the age row and column of the free WBB entry are written in every cycle. The
-MSHR file keeps a one-hot MSHR select with every queued R beat. The ingress registers the issue
-eligibility of every entry but for its in-pipe bit, and writes the payload and the age row and
-column of its lowest free entry in every cycle, so the acceptance only steers the last mux in
-front of them. The read tracker takes its issue updates per entry from the one-hot pick, hands
-the head over by a compare of every entry's predecessor with the old head (and, for a bypass,
-with the line of every source), and works its allocation limits out ahead for every step of the
-counts.
+The changes measured above are these. The read tracker applies a bypass, and the head bit of a
+new read, one cycle late. The decision loads only one register per group of eight entries, and
+in the next cycle the registered masks are merged into the head and issued bits that every
+reader uses. Its head lookup is a one-hot compare instead of a 128:1 mux. The ingress works out
+the next state of every entry as if nothing were accepted, and prepares the tail bits and the
+spare count step for an AR and for an AW, so the slot choice only selects among them. The
+victim choice finds the oldest SRRIP candidate from one candidate mask per RRPV value instead of
+a compare chain over the 16 ways.
 
-The WBB, the MSHR file and the data banks now meet the clock in both sizes. The ingress met it
-with +97 ps and +152 ps in two earlier ``make synth`` runs with the same ingress RTL, and
-misses in the run above on the acceptance path, from the AR user bits through the partition
-check to the tail bits and the wait state. The same path ends at ARREADY in the ``ports`` group.
-The responses miss on the bypass decision: the offered line's head bit, looked up by its tracker
-index, and the source pick reach the head bits of all 128 tracker entries at the end of the
-cycle. The tag pipeline misses in its own T3 choice. These are not fixed yet. The synthesis tool
-relaxes the whole clock once one path misses it by far, so the slack of a unit moves by up to
-about 200 ps from one run to the next on nearly the same RTL.
+The ingress and the ARREADY port now meet the clock. The responses still miss by up to 186 ps on
+two paths. One runs from the AR user bits through the acceptance into the tracker's allocation
+limits (``part_ok_r``), and the other from the bank's read data through the source pick into the
+bypass group registers. The tag pipeline misses in its T3 choice on a path that starts at the
+join partition register, whose fan-out into the T2 candidate mask takes about 600 ps. These are
+not fixed yet. The synthesis tool relaxes the whole clock once one path misses it by far, so the
+slack of a unit moves by up to about 200 ps from one run to the next on nearly the same RTL. The RTL of
+``u_mshr_file`` and ``u_regs`` did not change in this round, and their misses above have not
+been looked into.
