@@ -369,7 +369,6 @@ module crl_read_tracker
   logic [      PARTS-1:0] held_below;
   logic [      PARTS-1:0] held_below_up;
   logic [      PARTS-1:0] held_at_most;
-  logic [      PARTS-1:0] held_below_nxt;
   logic [    COUNT_W-1:0] held_nxt       [PARTS];
   logic [    COUNT_W-1:0] free_count_nxt;
   logic [UNMET_SUM_W-1:0] unmet_sum_nxt;
@@ -377,10 +376,19 @@ module crl_read_tracker
   logic                   unmet_up;
   logic                   free_up;
   logic                   free_down;
-  logic                   free_left;
   logic [            4:0] free_beyond;
-  logic [            2:0] step;
-  logic                   free_ahead;
+  logic [      PARTS-1:0] alloc_part_if  [    2];
+  logic [      PARTS-1:0] part_up_if     [    2];
+  logic [      PARTS-1:0] part_down_if   [    2];
+  logic [            1:0] unmet_down_if;
+  logic [            1:0] unmet_up_if;
+  logic [            1:0] free_up_if;
+  logic [            1:0] free_down_if;
+  logic [            1:0] free_left_if;
+  logic [            1:0] free_ahead_if;
+  logic [            2:0] step_if        [    2];
+  logic [      PARTS-1:0] held_below_if  [    2];
+  logic [      PARTS-1:0] part_ok_if     [    2];
 
   // Held count compares, from registers
   always_comb begin
@@ -412,16 +420,9 @@ module crl_read_tracker
     free_down  = i_alloc_valid && !i_free_valid;
 
     for (int p = 0; p < PARTS; p++) begin
-      if (part_up[p]) begin
-        held_nxt[p]       = held_r[p] + 1'b1;
-        held_below_nxt[p] = held_below_up[p];
-      end else if (part_down[p]) begin
-        held_nxt[p]       = held_r[p] - 1'b1;
-        held_below_nxt[p] = held_at_most[p];
-      end else begin
-        held_nxt[p]       = held_r[p];
-        held_below_nxt[p] = held_below[p];
-      end
+      if (part_up[p]) held_nxt[p] = held_r[p] + 1'b1;
+      else if (part_down[p]) held_nxt[p] = held_r[p] - 1'b1;
+      else held_nxt[p] = held_r[p];
     end
 
     if (free_up) free_count_nxt = free_count_r + 1'b1;
@@ -431,11 +432,37 @@ module crl_read_tracker
     if (unmet_up && !unmet_down) unmet_sum_nxt = unmet_sum_r + 1'b1;
     else if (unmet_down && !unmet_up) unmet_sum_nxt = unmet_sum_r - 1'b1;
     else unmet_sum_nxt = unmet_sum_r;
+  end
 
-    // Free entries left after the cycle, and the free count step net of the unmet sum step
-    free_left = free_up || (free_down ? free_count_r != COUNT_W'(1) : free_count_r != '0);
-    step = 3'd2 + 3'(free_up) + 3'(unmet_down) - 3'(free_down) - 3'(unmet_up);
-    free_ahead = (free_beyond & (5'b1 << step)) != '0;
+  // The allocation comes last, from the AR user bits through the acceptance, so the flags are
+  // worked out for both of its values and the allocation only selects
+  always_comb begin
+    for (int taken = 0; taken < 2; taken++) begin
+      for (int p = 0; p < PARTS; p++) begin
+        alloc_part_if[taken][p] = (taken == 1) && (i_alloc.part == part_t'(p));
+      end
+      part_up_if[taken] = alloc_part_if[taken] & ~release_part;
+      part_down_if[taken] = release_part & ~alloc_part_if[taken];
+      unmet_down_if[taken] = (part_up_if[taken] & held_below) != '0;
+      unmet_up_if[taken] = (part_down_if[taken] & held_at_most) != '0;
+      free_up_if[taken] = i_free_valid && (taken == 0);
+      free_down_if[taken] = (taken == 1) && !i_free_valid;
+
+      // Free entries left after the cycle, and the free count step net of the unmet sum step
+      free_left_if[taken] = free_up_if[taken] ||
+          (free_down_if[taken] ? free_count_r != COUNT_W'(1) : free_count_r != '0);
+      step_if[taken] = 3'd2 + 3'(free_up_if[taken]) + 3'(unmet_down_if[taken]) -
+          3'(free_down_if[taken]) - 3'(unmet_up_if[taken]);
+      free_ahead_if[taken] = (free_beyond & (5'b1 << step_if[taken])) != '0;
+
+      for (int p = 0; p < PARTS; p++) begin
+        if (part_up_if[taken][p]) held_below_if[taken][p] = held_below_up[p];
+        else if (part_down_if[taken][p]) held_below_if[taken][p] = held_at_most[p];
+        else held_below_if[taken][p] = held_below[p];
+        part_ok_if[taken][p] = free_left_if[taken] &&
+            (held_below_if[taken][p] || free_ahead_if[taken]);
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -449,7 +476,7 @@ module crl_read_tracker
       unmet_sum_r  <= unmet_sum_nxt;
       for (int p = 0; p < PARTS; p++) begin
         held_r[p]    <= held_nxt[p];
-        part_ok_r[p] <= free_left && (held_below_nxt[p] || free_ahead);
+        part_ok_r[p] <= i_alloc_valid ? part_ok_if[1][p] : part_ok_if[0][p];
       end
     end
   end

@@ -29,7 +29,7 @@ The entries do not point to their successors. Every linked entry keeps the index
 
 The bypass decision and the link of a new read are settled late in the cycle, too late to reach the head and issued bits of all 128 entries through a fan-out tree. We therefore apply them a cycle late. The entry of the offered line, its successor mask (including a new read that links behind it in the same cycle) and the lowest free entry are registered in every cycle without waiting for the decision, and the decision itself and the new read's head bit each load one register per group of eight entries, set for the groups that their masks touch. The groups of the successor are found for the line of every source, like the head bit, so that the pick only selects among three results. In the next cycle ``head_now`` and ``issued_now`` merge these registers into ``head_r`` and ``issued_r``, and every reader (issue pick, hand-over compares, chain tail and head lookup) uses the merged bits, so the behaviour is that of an immediate update. The merged bits are written back into ``head_r`` and ``issued_r`` at the end of that cycle.
 
-The allocation limits below are also registered ahead. Because the allocation and the release come late in the cycle, every count and compare is worked out for each step it can take (up, down or none, and a net step of -2 to +2 for the free count against the unmet sum), and the events only select among the results.
+The allocation limits below are also registered ahead. Because the allocation and the release come late in the cycle, every count and compare is worked out for each step it can take (up, down or none, and a net step of -2 to +2 for the free count against the unmet sum), and the events only select among the results. The allocation comes last, from the AR user bits through the ingress acceptance, so the flags are worked out for both of its values and the allocation only selects one of the two.
 
 .. list-table:: Entry state
    :header-rows: 1
