@@ -146,11 +146,11 @@ The figures below were measured with ``make synth`` and ``make synth-small`` on 
      - Full size (``make synth``)
      - Layout size (``make synth-small``)
    * - Cells
-     - 380,093
-     - 310,302
+     - 380,711
+     - 310,378
    * - Flops
      - 73,865
-     - 68,236
+     - 68,204
    * - Latches
      - 0
      - 0
@@ -158,17 +158,17 @@ The figures below were measured with ``make synth`` and ``make synth-small`` on 
      - 377
      - 143
    * - Area (um2)
-     - 883,983
-     - 157,715
+     - 883,980
+     - 157,642
    * - Worst slack (ps)
-     - -186
-     - -232
+     - -168
+     - -275
    * - Total negative slack (ps)
-     - -9,748
-     - -66,746
+     - -5,969
+     - -194,842
    * - Layout estimate (ps)
-     - +4
-     - +8
+     - +23
+     - +3
 
 Worst slack and failing endpoints of each unit. A path belongs to the unit of its endpoint. The
 first two columns are from ``make synth`` on the tree before the changes described below, and
@@ -187,65 +187,65 @@ the others from ``make synth`` and ``make synth-small`` on the current RTL.
    * - u_ingress
      - -107
      - 31
-     - +15
-     - 0
-     - +98
-     - 0
+     - -168
+     - 21
+     - -275
+     - 988
    * - u_tag_pipe
      - -305
      - 84
-     - -67
-     - 53
-     - -232
-     - 58
+     - -78
+     - 55
+     - -75
+     - 24
    * - u_mshr_file
      - +82
      - 0
-     - -4
-     - 1
-     - +205
+     - +12
+     - 0
+     - +8
      - 0
    * - u_data_banks
      - +171
      - 0
-     - +147
+     - +59
      - 0
-     - +99
+     - +23
      - 0
    * - u_wbb
      - +184
      - 0
-     - +107
+     - +63
      - 0
-     - +114
-     - 0
+     - -43
+     - 4
    * - u_responses
      - -480
      - 219
-     - -186
-     - 184
-     - -178
-     - 180
+     - -129
+     - 35
+     - -156
+     - 37
    * - u_regs
      - +42
      - 0
-     - -11
-     - 10
-     - -160
-     - 643
+     - -30
+     - 20
+     - -179
+     - 611
    * - top
      - +257
      - 0
-     - +220
+     - +228
      - 0
-     - +149
+     - +173
      - 0
    * - ports
      - -39
      - 1
-     - +90
+     - +224
      - 0
-     - +128
+     - +3
      - 0
 
 The units keep the late decisions away from wide logic. Counters that T3 changes store the T3
@@ -257,18 +257,22 @@ macros from registers in copies.
 The changes measured above are these. The read tracker applies a bypass, and the head bit of a
 new read, one cycle late. The decision loads only one register per group of eight entries, and
 in the next cycle the registered masks are merged into the head and issued bits that every
-reader uses. Its head lookup is a one-hot compare instead of a 128:1 mux. The ingress works out
-the next state of every entry as if nothing were accepted, and prepares the tail bits and the
-spare count step for an AR and for an AW, so the slot choice only selects among them. The
-victim choice finds the oldest SRRIP candidate from one candidate mask per RRPV value instead of
-a compare chain over the 16 ways.
+reader uses. Its head lookup is a one-hot compare instead of a 128:1 mux, and its allocation
+limit flags are worked out for both values of the allocation. The ingress works out the next
+state of every entry as if nothing were accepted, and prepares the tail bits and the spare count
+step for an AR and for an AW, so the slot choice only selects among them. The victim choice
+finds the oldest SRRIP candidate from one candidate mask per RRPV value instead of a compare
+chain over the 16 ways.
 
-The ingress and the ARREADY port now meet the clock. The responses still miss by up to 186 ps on
-two paths. One runs from the AR user bits through the acceptance into the tracker's allocation
-limits (``part_ok_r``), and the other from the bank's read data through the source pick into the
-bypass group registers. The tag pipeline misses in its T3 choice on a path that starts at the
-join partition register, whose fan-out into the T2 candidate mask takes about 600 ps. These are
-not fixed yet. The synthesis tool relaxes the whole clock once one path misses it by far, so the
-slack of a unit moves by up to about 200 ps from one run to the next on nearly the same RTL. The RTL of
-``u_mshr_file`` and ``u_regs`` did not change in this round, and their misses above have not
-been looked into.
+The synthesis tool relaxes the whole clock once one path misses it by far, so the slack of a unit
+moves by up to about 200 ps, and at the layout size by more, from one run to the next on nearly
+the same RTL. For example, ``make synth`` and ``make synth-small`` on the RTL just before the
+allocation limit change, with the same ingress RTL as above, gave the ingress +15 ps and +98 ps
+with no failing endpoint. In the runs above the ingress misses on paths from the registered T3
+result through the dependency release to the issue eligibility, and at the layout size from the
+acceptance into the age matrix row of the new entry. The responses miss from the bank's read data
+through the source pick and the bypass decision to the bypass group registers and the skid count.
+The tag pipeline misses in its T3 choice on a path that starts at the join partition register,
+whose fan-out into the T2 candidate mask takes about 600 ps. These are not fixed yet. The RTL of
+``u_wbb`` and ``u_regs`` did not change in this round, and their misses above have not been
+looked into.
