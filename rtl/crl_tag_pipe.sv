@@ -569,6 +569,10 @@ module crl_tag_pipe
   a_grant_returns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_done |-> ##[0:16] o_grant);
 
+  a_alone_until_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      maint_alone_r && !t0_maint |=> maint_alone_r);
+
   a_alone_with_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_alone_r |-> i_maint_valid);
 
