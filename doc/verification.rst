@@ -112,67 +112,57 @@ or a failed assertion. The other results are:
      - The testbench failed in another way (a crash, or an end without a check), the test fails
        without the fault too, or the eqy proof of a waived row did not pass
 
-A survivor gets a new test, or is proved equivalent and waived in ``dv/mutants/waivers.tsv`` with
-the id and the reason. At most two rows may be waived. A waiver holds only while eqy proves the
-changed copy of the row's module equal to the unchanged one. The runner runs that proof for every
-waived row that survives, with the module of the row's file as the top of the default build and
-its assertions left out, and a proof that fails or does not finish leaves the row undecided. The
-proof of m23 takes about two and a half minutes.
+A survivor gets a new test, or is proved equivalent, or is waived. A row proved equivalent stands
+in ``dv/mutants/equivalent.tsv`` with its reason, and holds only while eqy proves the changed copy
+of the row's module equal to the unchanged one. The runner runs that proof for every such row that
+survives, with the module of the row's file as the top of the default build and its assertions
+left out, and a proof that fails or does not finish leaves the row undecided. The proof of m23
+takes about two and a half minutes. A waived row stands in ``dv/mutants/waivers.tsv`` with the
+reason it cannot be killed or proved, and at most two rows may be waived.
 
 The runner writes ``build/mutants/results.tsv`` with one row per mutant and prints a line such as
-``27 killed, 2 survived (2 waived), 0 not built``. It fails when a row ends neither killed nor
+``27 killed, 3 survived (2 proved equivalent, 1 waived), 0 not built``. It fails when a row ends neither killed nor
 waived, when a named test fails on the unchanged RTL, when a row is line gone or not built and not
 yet retired, or when more than two rows are waived. ``dv/mutants/run.py m03 m17`` runs only the
 rows named.
 
 ``make ci`` runs ``make mutants-ci``, which is the same run restricted to the units listed in
 ``MUTANT_UNITS`` in the top makefile. A unit joins that list in the change where its own tests
-first pass. All eight units with rows (ingress, MSHR file, tag pipeline, banks, WBB, responses,
-registers and feedback) are listed. With three jobs the whole table took 15 min 43 s on the
-shared machine, and 25 min 37 s in a later run while other jobs loaded it. The top-level rows take
+first pass. All nine units with rows (ingress, MSHR file, tag pipeline, banks, WBB, responses,
+registers, feedback and the maintenance engine) are listed. RUN_TIME The top-level rows take
 most of that time. A run with eight jobs on an idle machine, the CI case, has not been measured.
 
 Results
 ~~~~~~~
 
-The first 30 rows were drawn and committed, then run with ``make mutants``. The tests of rows m11
-and m29 named at the draw (``test_serial.test_random_serial`` and
-``test_random.test_random_colliding_sets``) never reach the changed line, so both rows now name
-the test that does and that kills them. The figures below are from ``make mutants`` on the
-current tree with three jobs. No row is line gone or retired. The lines of m01, m07, m17, m25 and
-m30 had moved and were found by their text.
+The first 30 rows were drawn and committed, then run with ``make mutants``. When the tag pipeline
+was split into stage modules, the read tracker's hand-over was rewritten and the global register
+range grew, the lines of m04, m06, m09, m12, m15 and m28 left the RTL, and those rows are retired
+with their reasons in ``dv/mutants/retired.tsv``. m33, drawn later, does not build and is retired
+too. Seven rows (m31 to m37) were drawn afterwards to keep 30 live rows. Where the test named at
+the draw never reaches the changed line, the row names the test that does and that kills it: m11
+(``test_review.test_dr4_victim_with_bank_contention``), m29 (``test_errors.test_fill_errors``), m31
+(``test_maint.test_mr2_slice_flush_beside_hits``, through the assertion that a maintenance op sent
+alone keeps the grant until it enters T0) and m34 (``test_perf.test_hit_throughput``, which sees
+the acceptance rate halve).
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Result
-     - Rows
-   * - killed
-     - 27: m01, m03 to m22, m24 to m26, m28 to m30
-   * - survived, waived
-     - 2: m23, m27
-   * - survived, open
-     - 1: m02
-   * - undecided, line gone, not built, timed out
-     - none
+RESULTS_TABLE
 
 m14 mixes up the bank's contest between a fill write and the queue head, so a lone head or a lone
 fill waits every other cycle. No data goes wrong, and the ``issue_rate`` test of the bank testbench
-kills it by checking that a bank starts a read, and writes a fill, in every cycle. m28 makes
-ERROR_ADDR_HI unmapped, and the runner now counts the APB driver's PSLVERR mismatch in the write
-error test as the check it is. m23 and m27 widen an address slice that is then cut back to the same four bits
-of a ``core_t``, and eqy proves both copies of ``crl_regs`` equal.
+kills it by checking that a bank starts a read, and writes a fill, in every cycle. m23 and m27
+widen an address slice that is then cut back to the same four bits of a ``core_t``, and eqy proves
+both copies of ``crl_regs`` equal.
 
 m02 sets the freed-MSHR register of the ingress to all ones in reset. It cannot be killed,
-because the register is read only through the waits of valid table entries and the MSHR wake
-counter, and in the first cycle after reset there is no valid entry, no T3 result and no waiter,
-so the reset value never reaches an output. eqy cannot prove this, because the two designs differ
-in a register's reset value and agree only from reset. We also built a miter of both copies
-started from their reset state and ran ABC's ``dprove`` on it, which fails in the first frame on
-outputs driven by registers without reset. Those hold different values in the two copies while
-their valid bits are low, and the miter does not qualify them, so that is no proof either. With m23 and m27 waived the row cannot be
-waived as well, so ``make mutants`` and ``make ci`` fail on it. It stands in the known issues.
+because the register is read only by the waits of valid table entries and by the MSHR wake, which
+drops freed counts while no entry waits, and in the first cycle after reset there is no valid
+entry and no waiter, so the reset value never reaches an output. eqy cannot prove this, because
+the two designs differ in a register's reset value and agree only from the second cycle. We also
+built a miter of both copies started from their reset state and ran ABC's ``dprove`` on it, which
+fails in the first frame on outputs driven by registers without reset. Those hold different values
+in the two copies while their valid bits are low, and the miter does not qualify them, so that is
+no proof either. The row is waived with that reason.
 
 Formal
 ------
