@@ -193,7 +193,7 @@ def unit_bench(test, rtl, work, timeout):
 
     # A failed check or assertion kills, while a crash or a bench that stops without one does not
     cause = first_line(output, r"Assertion failed|%Fatal|%Error: .*\.sv:\d+") \
-        or first_line(output, r"^(\w+: )?FAIL\b|TEST FAILED|(?i:error at cycle)")
+        or first_line(output, r"^\s*(\w+: )?FAIL\b|TEST FAILED|(?i:error at cycle)")
     if cause:
         return Outcome("killed", cause)
     return Outcome("undecided", first_line(output, r"[Ee]rror|ended without") or f"exit {status}")
