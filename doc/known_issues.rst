@@ -18,17 +18,24 @@ Missed targets
      - reason
    * - Streaming misses with a 102-cycle memory (``test_perf.test_streaming_misses``, default and
        lean builds)
-     - 0.439 lines per cycle against 0.47 (12.8 GB/s), with MSHRs held 105 cycles, ``make test``
-     - An MSHR is held for the memory latency plus four cycles (AR output register, R input
-       register and two cycles from fill beat to hand-over), so 48 MSHRs give 48 / 106 lines per
-       cycle at best, and the reuse of a freed MSHR costs a little more. Even three cycles would
-       leave 0.46, short of the requirement.
-   * - Setup timing at 425 MHz, full size, slow corner
-     - worst slack -423 ps, layout estimate -72 ps (best runs: -319 ps, and +70 ps), ``make synth``
-     - Two rounds of RTL fixes took the worst slack from -5,534 ps to these figures. Nearly every
-       remaining path starts in the T3 decision of the tag pipeline and ends in state that a T3
-       command changes. Closing it needs the T3 decision itself split, which is not done.
-       ``doc/synthesis.rst`` has the per-unit figures.
+     - 0.4553 lines per cycle against 0.4706 (12.8 GB/s at 425 MHz). An ARID, and so its MSHR, is
+       used again every 106 cycles on average and never sooner than 105, of which 102 pass
+       between AR and fill beat. ``make test``
+     - 0.4706 lines per cycle from 48 MSHRs needs each MSHR back in use 102 cycles after its
+       allocation, which is the memory latency alone. The MSHR is now released at its fill beat
+       and a freed MSHR is taken again about two cycles later, but the cycle from allocation to AR,
+       the R input register and the reuse leave about four cycles above the latency. Two rounds of
+       changes took the rate from 0.439 to 0.455.
+   * - Setup timing at 425 MHz, slow corner
+     - worst slack -168 ps at full size (total -5,969 ps, layout estimate +23 ps), ``make synth``;
+       -275 ps at the layout size, ``make synth-small``
+     - The victim choice moved from T3 to T2 and three rounds of RTL fixes in the other units took
+       the full-size worst slack from -423 ps to -168 ps and the failing endpoints from thousands
+       to about a hundred. The remaining paths are the ingress (the T3 result through the
+       dependency release), the responses (bank read data through the bypass decision), the tag
+       pipeline (the fan-out of the join-partition setting into T2) and a few register-file
+       counters. Their worst figures move by up to 200 ps from one run to the next on the same
+       RTL. ``doc/synthesis.rst`` has the figures per unit.
 
 Features not complete
 ---------------------
@@ -39,59 +46,56 @@ Features not complete
 
    * - feature
      - state
-   * - Join partition
-     - Not built. ``JOIN_EN`` has no effect and ``join_build`` is ignored, so the four
-       ``test_join`` tests of the default build fail.
-   * - Insertion predictor
-     - ``crl_predictor`` is built and passes its own testbench (``dv/unit/predictor``), but the tag
-       pipeline does not use it, so every build inserts at RRPV 2 and the four ``test_predictor``
-       tests of the default build fail.
-   * - Prefetch feedback
-     - ``crl_feedback``, its registers and the throttle sideband are in the slice and the unit
-       meets the two-interval target in its own testbench (``dv/unit/feedback``), but the tag
-       pipeline sends it no events, so counts stay zero and the two ``test_feedback`` tests of the
-       default build fail.
-   * - Maintenance operations
-     - Not built: clean, invalidate and flush, their registers, and the review cases that depend on
-       them (DR-5, DR-11, DR-13, R-2, R-4).
    * - Layout (``make pnr``)
      - Not built, so there is no routed netlist, hold timing, equivalence check or gate-level run.
 
 Verification gaps
 -----------------
 
-- Mutants: of the 30 drawn rows, 27 are killed and m23 and m27 are waived as equivalent, proved
-  by eqy (``make mutants``). m02, the reset value of the ingress freed-MSHR register, survives.
-  It cannot reach an output, because in the first cycle after reset no entry is valid and nobody
-  waits, but eqy cannot prove an equivalence that holds only from reset, and with two rows waived
-  it cannot be waived. ``make mutants`` and ``make ci`` therefore fail on m02.
-- Coverage (``make coverage``) measures 98.9% of lines and 98.2% of branch arms, but fails on 26
-  empty cover-point bins of the join partition, predictor and feedback, which are not connected
-  yet, so it is not part of ``make ci``.
-- The MSHR file proofs (``make formal``) are bounded, at depth 16 and 14 with 4 MSHRs and 4 ways,
-  because PDR did not finish on them within 20 minutes. The read tracker proofs are unbounded.
+- Mutants (``make mutants``): 30 live rows, of which m02 is waived and m23 and m27 are proved
+  equivalent. m02 sets a register whose reset value cannot reach an output, and eqy cannot prove a
+  difference that holds only in the first cycle after reset. ``doc/verification.rst`` has the
+  results.
+- The MSHR file proofs (``make formal``) are bounded, because PDR did not finish on them within
+  20 minutes. The read tracker proofs are unbounded. Depths and reasons are in
+  ``doc/verification.rst``.
 - The top-level R-1 test (``test_r1_clean_victim_refill_behind_queued_hit``) checks data, but with
-  a four-entry bank queue the new fill arrives at most three cycles before the old line's read
-  data leaves, so a design without the fill marker would probably still pass it. The bank
+  a four-entry bank queue a design without the fill marker would probably still pass it. The bank
   testbench covers the case (``clean_victim_refill``), and it fails when its fill is driven before
   the marker, on its data check and on the bank assertion ``a_fill_after_older_access``.
+- ``test_coverage_corners.test_wbb_unsent_entries`` no longer reaches the partial write into an
+  unsent WBB entry that it was written for, since lines are inserted by the predictor. The case is
+  still reached by ``test_review.test_dr4_victim_with_bank_contention`` and the random tests.
 - The reference model's exact view covers serialized traffic, with ``hold_fill`` for a miss kept in
-  flight. Under concurrent traffic only data and order are checked.
+  flight. Under concurrent traffic only data, order and the invariants are checked.
+- The TP-4 and TP-5 races are free at the ports. A request accepted around a setting write may see
+  either setting, and an allocation that races an invalidate may be ordered before it, which leaves
+  the same counts as the faulty order. The tests therefore check exact outcomes only for requests
+  accepted after the write's access phase, or after a read has shown the partition on its minimum,
+  and otherwise only that each outcome fits one of the two orders.
 - The isolation target is measured on the 256-set build (``make isolation``), because four slice
   capacities at full size take over half an hour in the simulator. Its MSHR wait is taken from the
   upstream AR to the downstream AR, an upper bound on the specified wait.
+- The maintenance walk has no specified rate, so its tests only bound completion generously
+  (16 cycles a set plus a margin).
 - The protocol models leave out error fills, maintenance, partitions beyond a requester with no
   allocatable way, replacement, and more than one set or bank.
 
 Design weaknesses
 -----------------
 
+- A line refilled into a way just as the way's previous fill frees is a new line of the set that the
+  walk handles too, so a partition with a one-way WAY_MASK that streams misses into one set, timed
+  against its fills, can hold a flush of its partition for as long as the stream lasts (review case
+  MR-3). ``test_maint.test_mr3_refilled_way_during_partition_flush`` (every build) fails on it.
+- A maintenance write-back has no claim on a freed WBB entry, so other partitions' evictions, with
+  B responses timed against the walk, can take every freed entry before the walk's op reaches T3
+  (review case MR-4). No test shows it.
 - ARREADY and AWREADY depend combinationally on the partition field of the request on offer,
   because both channels share one acceptance slot and the table share rule depends on the
   partition.
-- ``crl_tag_pipe.sv`` is past the 600 lines of logic at which a module should be split.
+- The maintenance engine keeps one op in flight, so a walk takes at least five cycles a set, about
+  10,000 cycles for the whole slice at full size.
+- ``crl_ingress.sv`` is past the 600 lines of logic at which a module should be split.
 - At the 256-set size, Verilator ``-Wall`` warns of unused upper bits of the bank RAM address in
   ``crl_bank``. ``make lint`` covers the two shipped builds, which are clean.
-- The synthesis lint warns of reads past the end of arrays whose size is not a power of two (48
-  MSHRs, the three-entry bank result queue). The index never reaches those values, which the
-  unit assertions check in simulation.

@@ -8,22 +8,23 @@ operations. It has an AXI4 slave upstream, an AXI4 master downstream and APB4 re
 all on one clock at a target of 425 MHz in ASAP7.
 
 ```
-        AXI4 slave (AR, AW, W)                              APB4
-               |                                              |
-         +-----v------+  issue   +------------+  config  +----v------+
-         |  ingress   |--------->|    tag     |<---------| registers |
-         | table, WRR |<-result--|  pipeline  |--stats-->|           |
-         +-----+------+          |  T0 .. T3  |          +-----------+
-               | B, trackers     +--+---+--+--+
-         +-----v------+  data       |   |  |
-         | responses  |<------------+   |  +------------+
-         |  (R)       |<--+       +-----v-----+   +-----v-----+
-         +------------+   |       |   MSHR    |   |    WBB    |--> AXI4 master AW, W, B
-                          +-------|  file and |   +-----^-----+
-                          |       | fill slots|         | victims
-                    +-----+-----+ +-----+-----+         |
-                    |   data    |<------+ fill  --------+
-                    |   banks   |               AXI4 master AR, R
+        AXI4 slave (AR, AW, W)                                    APB4
+               |                                                    |
+         +-----v------+  issue   +--------------+  config    +------v------+
+         |  ingress   |--------->|     tag      |<-----------|  registers  |
+         | table, WRR |<-result--|   pipeline   |--stats---->| maintenance |
+         +-----+------+          |  T0 .. T3    |<--ops------|   engine    |
+               | B, trackers     | predictor    |            +-------------+
+               |                 +--+---+---+---+--events--> prefetch feedback --> throttle
+         +-----v------+  data       |   |   |
+         | responses  |<------------+   |   +------------+
+         |  (R)       |<--+       +-----v-----+    +-----v-----+
+         +------------+   |       |   MSHR    |    |    WBB    |--> AXI4 master AW, W, B
+                          +-------|  file and |    +-----^-----+
+                          |       | fill slots|          | victims, write-backs
+                    +-----+-----+ +-----+-----+          |
+                    |   data    |<------+ fill   --------+
+                    |   banks   |                AXI4 master AR, R
                     +-----------+
 ```
 
@@ -61,20 +62,20 @@ The open points are listed in `doc/known_issues.rst`.
 |---|---|---|---|
 | requests accepted per cycle, all hits at random addresses, no backpressure | at least 0.85 | 1.0 | `make test` |
 | unloaded read-hit latency, AR handshake to RVALID | at most 10 cycles | 9 cycles | `make test` |
-| streaming misses with a 102-cycle memory | 0.47 lines per cycle (12.8 GB/s) | 0.439 lines per cycle, MSHR held 105 cycles | `make test` |
+| streaming misses with a 102-cycle memory | 0.4706 lines per cycle (12.8 GB/s) | 0.4553 lines per cycle, MSHR reused every 106 cycles | `make test` |
 | victim hit-rate drop under a streaming aggressor (256-set build) | at most 2 points | 0.0 points | `make isolation` |
-| victim MSHR wait, 99th percentile (256-set build) | at most 8 cycles | 8 cycles | `make isolation` |
-| worst setup slack at 425 MHz, full size, slow corner | 0 ps or better | -282 ps (layout estimate +48 ps) | `make synth` |
+| victim MSHR wait, 99th percentile (256-set build) | at most 8 cycles | 6 cycles | `make isolation` |
+| prefetch level of a low-accuracy core | minimum within two intervals | minimum 1.41 intervals after the accuracy fell | `make test` |
+| worst setup slack at 425 MHz, full size, slow corner | 0 ps or better | -168 ps (layout estimate +23 ps) | `make synth` |
+| line and branch coverage | at least 90% | COVERAGE_FIGURE | `make coverage` |
 
-The streaming and timing misses are explained in `doc/known_issues.rst`. The prefetch-feedback target
-(minimum level within two intervals) is met by the feedback unit in its own testbench
-(`make test`, `dv/unit/feedback`) and by `test_feedback.test_low_accuracy_reaches_minimum` on the
-slice.
+The streaming and timing misses are explained in `doc/known_issues.rst`, with every other open
+point.
 
 ## Using the repository
 
 The test command is `make ci`, which runs lint, the unit and top-level tests, the synthesis lint, the
-bounded proofs and the coverage measurement.
+proofs, the mutants and the coverage measurement.
 CI runs `.ci/run`, which installs the Python packages into a virtual environment under `build/` and then
 calls `make ci`.
 
@@ -84,11 +85,12 @@ calls `make ci`.
 | `make test` | unit testbenches and the cocotb top-level suite on both builds and the small build |
 | `make elab` | synthesis lint of the whole design: no latch, loop, undriven or multiply driven net |
 | `make coverage` | line and branch coverage of the suite under Verilator, and the test plan's cover points |
-| `make formal` | bounded proofs of MSHR merging and read ordering, and the same properties in simulation |
-| `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` against their tests |
+| `make formal` | proofs of MSHR merging (bounded) and read ordering (unbounded) at 4 MSHRs and 4 ways, and the same properties in simulation |
+| `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` against their tests (`make mutants-ci` runs the rows of the units listed for CI) |
 | `make isolation` | the partition isolation target on the 256-set build |
 | `make model` | the two Murphi protocol models (needs Debian's `rumur`; not run in CI) |
 | `make synth` | full-size synthesis with ASAP7 SRAM macros at 425 MHz (not run in CI) |
+| `make synth-small` | the same at the layout size, 256 sets and 16 MSHRs (not run in CI) |
 
 The tools behind each step, and their versions, are listed in `tools/README.rst`. The documents are in
 `doc/`: the interface specification, the microarchitecture and unit pages, the register map, the
