@@ -45,12 +45,14 @@ module crl_read_tracker_formal
 
   // The data source looks up the head bit of the line it offers, as the response unit does
   logic         [0:0] lookup_head;
-  tracker_idx_t       lookup_index[1];
-  axi_id_t            lookup_id   [1];
-  part_t              lookup_part [1];
+  logic         [0:0] bypass_lookup;
+  tracker_idx_t       lookup_index [1];
+  axi_id_t            lookup_id    [1];
+  part_t              lookup_part  [1];
 
-  assign lookup_index[0] = i_data_tracker;
-  assign o_data_head = lookup_head[0];
+  assign lookup_index[0]  = i_data_tracker;
+  assign bypass_lookup[0] = i_data_bypass;
+  assign o_data_head      = lookup_head[0];
 
   crl_read_tracker #(
       .LOOKUPS(1),
@@ -70,7 +72,7 @@ module crl_read_tracker_formal
       .i_data_tracker      (i_data_tracker),
       .i_data_error        (i_data_error),
       .i_data_bypass       (i_data_bypass),
-      .i_bypass_lookup     (i_data_bypass),
+      .i_bypass_lookup     (bypass_lookup),
       .i_prefetch_ack_valid(i_prefetch_ack_valid),
       .i_prefetch_ack      (i_prefetch_ack),
       .i_issue_enable      (i_issue_enable),
@@ -214,7 +216,8 @@ module crl_read_tracker_formal
   as_small_domain :
   assume property (@(posedge i_clk) !i_rst_n || !i_alloc_valid
       || (i_alloc.id < axi_id_t'(4) && i_alloc.part < part_t'(2) && i_alloc.len < LEN_W'(4)));
-`endif  as_data :
+`endif
+  as_data :
   assume property (@(posedge i_clk) !i_rst_n || data_ok);
   as_prefetch_ack :
   assume property (@(posedge i_clk) !i_rst_n || ack_ok);
@@ -243,7 +246,7 @@ module crl_read_tracker_formal
   logic               count_ok;
   logic [ENTRIES-1:0] younger;
   logic [ENTRIES-1:0] younger_found;
-  logic [INDEX_W-1:0] younger_index [ENTRIES];
+  logic [INDEX_W-1:0] older_index   [ENTRIES];
   logic [COUNT_W-1:0] held_count    [  PARTS];
   logic [COUNT_W-1:0] free_count;
   logic [        6:0] unmet_sum;
@@ -251,14 +254,17 @@ module crl_read_tracker_formal
   logic [ENTRIES-1:0] rotate;
 
   always_comb begin
+    // Next younger and next older entry of the same chain
     for (int e = 0; e < ENTRIES; e++) begin
       younger_found[e] = 1'b0;
-      younger_index[e] = '0;
+      older_index[e]   = '0;
       for (int f = 0; f < ENTRIES; f++) begin
         if (valid_r[f] && beats_r[f] != '0 && older_r[f][e]
             && (older_r[f] & ~(ENTRIES'(1) << e)) == older_r[e]) begin
           younger_found[e] = 1'b1;
-          younger_index[e] = INDEX_W'(f);
+        end
+        if (older_r[e][f] && (older_r[e] & ~(ENTRIES'(1) << f)) == older_r[f]) begin
+          older_index[e] = INDEX_W'(f);
         end
       end
     end
@@ -279,7 +285,7 @@ module crl_read_tracker_formal
             && BEATS_W'(u_dut.beats_r[e]) == beats_r[e] - 1'b1
             && u_dut.head_r[e] == (older_r[e] == '0)
             && u_dut.linked_r[e] == younger_found[e]
-            && (!younger_found[e] || INDEX_W'(u_dut.next_r[e]) == younger_index[e]);
+            && (older_r[e] == '0 || INDEX_W'(u_dut.prev_r[e]) == older_index[e]);
       end
       for (int f = 0; f < ENTRIES; f++) begin
         if (older_r[e][f]) begin
