@@ -5,7 +5,7 @@ module crl_mshr_file_formal
     parameter int unsigned SETS = 16,
     parameter int unsigned MSHRS = 4,
     parameter int unsigned WAY_COUNT = 4,
-    parameter int unsigned RETIRE_BOUND = 8,
+    parameter int unsigned RETIRE_BOUND = 2,
     // A lane from 0 to 63 fixes the tracked byte, which lets the proof drop the other lanes
     parameter int LANE = -1,
     // The proof runs each group as its own task, so that each carries only its own logic
@@ -216,10 +216,49 @@ module crl_mshr_file_formal
   logic [             7:0] written_byte_r[MSHRS];
   logic [             7:0] fill_byte_r   [MSHRS];
   logic [       MSHRS-1:0] fill_error_r;
-  logic [       MSHRS-1:0] open_prev_r;
   logic [       MSHRS-1:0] merge_prev_r;
-  logic [       MSHRS-1:0] merge_prev2_r;
   logic [      WAIT_W-1:0] retire_wait_r [MSHRS];
+
+  // R beats in arrival order, waiting to be taken
+  logic [             1:0] beat_count_r;
+  logic [     INDEX_W-1:0] beat_order_r  [2];
+  logic [       MSHRS-1:0] beat_head;
+  logic                    slot_any_free;
+  logic [       MSHRS-1:0] retire_ready;
+
+  always_comb begin
+    slot_any_free = 1'b0;
+    for (int f = 0; f < FILL_SLOTS; f++) slot_any_free |= !o_fill_status[f].valid;
+    for (int m = 0; m < MSHRS; m++) begin
+      beat_head[m] = beat_count_r != '0 && beat_order_r[0] == INDEX_W'(m);
+      retire_ready[m] = busy_r[m] && marked_r[m] && beat_head[m] && !o_freed[m];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_count_r <= '0;
+    end else begin
+      case ({r_fire, o_freed != '0})
+        2'b10: begin
+          beat_order_r[beat_count_r[0]] <= r_index;
+          beat_count_r <= beat_count_r + 2'd1;
+        end
+        2'b01: begin
+          beat_order_r[0] <= beat_order_r[1];
+          beat_count_r <= beat_count_r - 2'd1;
+        end
+        2'b11: begin
+          if (beat_count_r == 2'd1) beat_order_r[0] <= r_index;
+          else begin
+            beat_order_r[0] <= beat_order_r[1];
+            beat_order_r[1] <= r_index;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -230,9 +269,7 @@ module crl_mshr_file_formal
       r_seen_r      <= '0;
       written_r     <= '0;
       fill_error_r  <= '0;
-      open_prev_r   <= '0;
       merge_prev_r  <= '0;
-      merge_prev2_r <= '0;
       for (int m = 0; m < MSHRS; m++) begin
         targets_r[m]      <= '0;
         bank_r[m]         <= '0;
@@ -243,11 +280,8 @@ module crl_mshr_file_formal
         retire_wait_r[m]  <= '0;
       end
     end else begin
-      merge_prev_r  <= merge_hit;
-      merge_prev2_r <= merge_prev_r;
+      merge_prev_r <= merge_hit;
       for (int m = 0; m < MSHRS; m++) begin
-        open_prev_r[m] <= o_status[m].open;
-
         if (alloc_hit[m]) begin
           busy_r[m]         <= 1'b1;
           marked_r[m]       <= i_cmd.no_allocate;
@@ -281,11 +315,9 @@ module crl_mshr_file_formal
           end
         end
 
-        if (busy_r[m] && !o_status[m].open && marked_r[m] && !o_freed[m]) begin
-          retire_wait_r[m] <= retire_wait_r[m] + WAIT_W'(1);
-        end else begin
-          retire_wait_r[m] <= '0;
-        end
+        // The wait holds while every fill slot is busy, which only the ready inputs end
+        if (!retire_ready[m]) retire_wait_r[m] <= '0;
+        else if (slot_any_free) retire_wait_r[m] <= retire_wait_r[m] + WAIT_W'(1);
       end
     end
   end
@@ -482,9 +514,11 @@ module crl_mshr_file_formal
 
   // Proof forms: one expression per clocked assertion
   logic [     MSHRS-1:0] status_ok;
-  logic [     MSHRS-1:0] close_ok;
+  logic [     MSHRS-1:0] take_ok;
+  logic [     MSHRS-1:0] closed_ok;
   logic [     MSHRS-1:0] merge_lands;
   logic [     MSHRS-1:0] retire_ok;
+  logic                  release_order_ok;
   logic [FILL_SLOTS-1:0] bank_byte_ok;
   logic [FILL_SLOTS-1:0] bank_place_ok;
   logic [FILL_SLOTS-1:0] slot_kept;
@@ -496,11 +530,12 @@ module crl_mshr_file_formal
           && (!busy_r[m] || (o_status[m].targets == targets_r[m]
                              && o_status[m].has_read == has_read_r[m]
                              && o_status[m].targets <= TARGET_CNT_W'(MSHR_TARGETS)));
-      close_ok[m] = !(o_status[m].valid && open_prev_r[m] && !o_status[m].open)
-          || (!merge_prev_r[m] && !merge_prev2_r[m]);
-      merge_lands[m] = !merge_prev_r[m] || (o_status[m].valid && o_status[m].open);
+      take_ok[m] = !o_freed[m] || (!merge_hit[m] && !merge_prev_r[m]);
+      closed_ok[m] = !(busy_r[m] && r_seen_r[m] && o_status[m].open);
+      merge_lands[m] = !merge_prev_r[m] || (o_status[m].valid && !o_freed[m]);
       retire_ok[m] = retire_wait_r[m] < WAIT_W'(RETIRE_BOUND);
     end
+    release_order_ok = o_freed == '0 || (o_freed & beat_head) == o_freed;
     for (int f = 0; f < FILL_SLOTS; f++) begin
       bank_byte_ok[f] = !o_fill_wr_valid[f] || o_fill_wr[f].data[8*track_byte_r+:8] == slot_byte[f];
       bank_place_ok[f] = !o_fill_wr_valid[f]
@@ -516,13 +551,17 @@ module crl_mshr_file_formal
     assert property (@(posedge i_clk) !i_rst_n || !alloc || !busy_r[cmd_index]);
     ap_status :
     assert property (@(posedge i_clk) !i_rst_n || &status_ok);
-    ap_merge_lands_open :
+    ap_merge_lands :
     assert property (@(posedge i_clk) !i_rst_n || &merge_lands);
+    ap_closed_after_beat :
+    assert property (@(posedge i_clk) !i_rst_n || &closed_ok);
     ap_no_write_behind_read :
     assert property (@(posedge i_clk) !i_rst_n || !(merge && i_cmd.write_target)
         || !has_read_r[cmd_index]);
     ap_beat_after_merge :
-    assert property (@(posedge i_clk) !i_rst_n || &close_ok);
+    assert property (@(posedge i_clk) !i_rst_n || &take_ok);
+    ap_release_order :
+    assert property (@(posedge i_clk) !i_rst_n || release_order_ok);
     ap_retire :
     assert property (@(posedge i_clk) !i_rst_n || &retire_ok);
   end
@@ -579,14 +618,19 @@ module crl_mshr_file_formal
     a_no_write_behind_read :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         merge_hit[m] && i_cmd.write_target |-> !has_read_r[m]);
-    a_merge_lands_open :
+    a_merge_lands :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        merge_hit[m] |=> o_status[m].valid && o_status[m].open);
+        merge_hit[m] |=> o_status[m].valid && !o_freed[m]);
+    a_closed_after_beat :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        r_fire && r_index == INDEX_W'(m) |=> !o_status[m].open until o_freed[m]);
     a_beat_after_merge :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_hit[m] |=> ##1 o_status[m].open);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_hit[m] |-> !o_freed[m] ##1 !o_freed[m]);
+    a_release_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_freed[m] |-> beat_head[m]);
     a_retire :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        busy_r[m] && !o_status[m].open && marked_r[m] |-> ##[0:RETIRE_BOUND-1] o_freed[m]);
+        retire_ready[m] && slot_any_free |-> ##[0:RETIRE_BOUND-1] o_freed[m]);
   end
 
   for (genvar f = 0; f < FILL_SLOTS; f++) begin : g_slot
