@@ -221,7 +221,7 @@ module crl_mshr_file_formal
 
   // R beats in arrival order, waiting to be taken
   logic [             1:0] beat_count_r;
-  logic [     INDEX_W-1:0] beat_order_r  [2];
+  logic [     INDEX_W-1:0] beat_order_r  [    2];
   logic [       MSHRS-1:0] beat_head;
   logic                    slot_any_free;
   logic [       MSHRS-1:0] retire_ready;
@@ -239,37 +239,31 @@ module crl_mshr_file_formal
     if (!i_rst_n) begin
       beat_count_r <= '0;
     end else begin
-      case ({r_fire, o_freed != '0})
-        2'b10: begin
-          beat_order_r[beat_count_r[0]] <= r_index;
-          beat_count_r <= beat_count_r + 2'd1;
-        end
-        2'b01: begin
-          beat_order_r[0] <= beat_order_r[1];
-          beat_count_r <= beat_count_r - 2'd1;
-        end
-        2'b11: begin
-          if (beat_count_r == 2'd1) beat_order_r[0] <= r_index;
-          else begin
-            beat_order_r[0] <= beat_order_r[1];
-            beat_order_r[1] <= r_index;
-          end
-        end
-        default: ;
-      endcase
+      if (r_fire && o_freed == '0) begin
+        beat_order_r[beat_count_r[0]] <= r_index;
+        beat_count_r <= beat_count_r + 2'd1;
+      end else if (!r_fire && o_freed != '0) begin
+        beat_order_r[0] <= beat_order_r[1];
+        beat_count_r <= beat_count_r - 2'd1;
+      end else if (r_fire && beat_count_r == 2'd1) begin
+        beat_order_r[0] <= r_index;
+      end else if (r_fire) begin
+        beat_order_r[0] <= beat_order_r[1];
+        beat_order_r[1] <= r_index;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r        <= '0;
-      marked_r      <= '0;
-      has_read_r    <= '0;
-      ar_sent_r     <= '0;
-      r_seen_r      <= '0;
-      written_r     <= '0;
-      fill_error_r  <= '0;
-      merge_prev_r  <= '0;
+      busy_r       <= '0;
+      marked_r     <= '0;
+      has_read_r   <= '0;
+      ar_sent_r    <= '0;
+      r_seen_r     <= '0;
+      written_r    <= '0;
+      fill_error_r <= '0;
+      merge_prev_r <= '0;
       for (int m = 0; m < MSHRS; m++) begin
         targets_r[m]      <= '0;
         bank_r[m]         <= '0;

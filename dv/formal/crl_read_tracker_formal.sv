@@ -46,9 +46,9 @@ module crl_read_tracker_formal
   // The data source looks up the head bit of the line it offers, as the response unit does
   logic         [0:0] lookup_head;
   logic         [0:0] bypass_lookup;
-  tracker_idx_t       lookup_index [1];
-  axi_id_t            lookup_id    [1];
-  part_t              lookup_part  [1];
+  tracker_idx_t       lookup_index  [1];
+  axi_id_t            lookup_id     [1];
+  part_t              lookup_part   [1];
 
   assign lookup_index[0]  = i_data_tracker;
   assign bypass_lookup[0] = i_data_bypass;
@@ -216,8 +216,7 @@ module crl_read_tracker_formal
   as_small_domain :
   assume property (@(posedge i_clk) !i_rst_n || !i_alloc_valid
       || (i_alloc.id < axi_id_t'(4) && i_alloc.part < part_t'(2) && i_alloc.len < LEN_W'(4)));
-`endif
-  as_data :
+`endif  as_data :
   assume property (@(posedge i_clk) !i_rst_n || data_ok);
   as_prefetch_ack :
   assume property (@(posedge i_clk) !i_rst_n || ack_ok);
