@@ -194,13 +194,15 @@ The read tracker tasks are proved unbounded with ABC's PDR engine (sby mode ``pr
 ``abc pdr``), so they hold in every state reachable from reset. The MSHR file tasks are bounded
 model checks, which hold for every input sequence up to the depth given, counted in clock cycles
 from reset. Reset is applied only in the first cycle of every trace. A full MSHR life (allocation,
-AR, R beat, beat taken, slot load, hand-over and delivery) takes seven cycles when the harness's
-memory answers in the cycle after the AR, which is its shortest latency. A depth of 14 therefore
-holds two complete lives of an MSHR at that latency, with merges, the reuse of a freed MSHR and
-contention for the slots, and a depth of 16 adds the eight-cycle retire window to one life. Longer
-memory latencies are covered only as far as the depth reaches. The result of each task names its
-mode and engine, for example ``PASS prove (abc pdr) in 57s`` or
-``PASS bmc depth 14 (smtbmc bitwuzla) in 107s``.
+AR, R beat, beat taken with hand-over, slot load and delivery) takes six cycles when the harness's
+memory answers in the cycle after the AR, which is its shortest latency. A cover run of the
+``delivery_low`` harness reached the first delivery at step 6, with reset in step 0 and the
+allocation in step 1. A merge in the cycle of the R handshake holds the take back by one cycle,
+so such a life takes seven. A depth of 14 therefore holds two complete lives of an MSHR at that
+latency, with merges, the reuse of a freed MSHR and contention for the slots, and a depth of 16
+adds the two-cycle retire window to two lives. Longer memory latencies are covered only as far as
+the depth reaches. The result of each task names its mode and engine, for example
+``PASS prove (abc pdr) in 57s`` or ``PASS bmc depth 14 (smtbmc bitwuzla) in 107s``.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -213,10 +215,12 @@ mode and engine, for example ``PASS prove (abc pdr) in 57s`` or
      - bmc, depth 16
      - ALLOC lands only in a free MSHR. The status (valid, target count, has-read) matches the
        reference and never shows more than four targets. A merge lands in an MSHR that is still
-       valid and open. No write merges behind a read target. The fill beat is never taken in the
-       cycle of a merge into its MSHR or the cycle after. A closed MSHR whose marker is done is
-       freed within 8 cycles, the bound given in the MSHR file description (``o_freed`` in the
-       same cycle or one of the next seven). The RTL meets 5, and a bound of 4 fails.
+       valid and is not released in the cycle the merge is applied. No write merges behind a read
+       target. An MSHR shows closed from the cycle after its R handshake until it is released.
+       The fill beat is never taken in the cycle of a merge into its MSHR or the cycle after.
+       MSHRs are released in the order of their R beats. The MSHR of the oldest waiting beat,
+       with its marker done, is released within 2 cycles in which a fill slot is free (cycles
+       with every slot busy are not counted). A bound of 1 fails.
    * - MSHR ``delivery_low``, ``delivery_high``
      - bmc, depth 14
      - One read target, picked by a symbolic tracker index, is delivered on ``o_rdata`` exactly
@@ -238,12 +242,35 @@ mode and engine, for example ``PASS prove (abc pdr) in 57s`` or
        fails.
    * - Tracker ``state``
      - prove, PDR
-     - The tracker's own state (valid, head, link and next index, beat counts, partition counts
-       and ``o_part_ok``) matches the reference. The ``order`` task checks these too.
+     - The tracker's own state (valid, head, link and predecessor index, beat counts, partition
+       counts and ``o_part_ok``) matches the reference. The ``order`` task checks these too.
 
 We checked that the new checks can fail. With the MSHR's stored way taken from the line address
 instead of the command, ``delivery_low`` fails on the fill write's set and way at step 8. With
 mutant m12 in the tracker, PDR fails ``order`` at step 6.
+
+Each MSHR rule that follows the release at the fill beat was also run against a one-line change
+of the MSHR file on a copy of the RTL, in ``control`` and on seed 1 of the simulation:
+
+.. list-table:: Changed MSHR file against the restated rules
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Change
+     - ``control``
+     - Simulation
+   * - Beat taken in the cycle a merge is applied
+     - merge lands and take after merge fail at step 5
+     - merge lands and take after merge fail
+   * - ``open`` kept high while the beat is queued
+     - closed after the beat fails at step 5
+     - closed after the beat fails
+   * - Release names the queue tail instead of the head
+     - release order fails at step 5
+     - release order fails
+   * - Take held back by a merge into any MSHR
+     - retire bound fails at step 7
+     - retire bound fails
 
 Sizes and assumptions
 ~~~~~~~~~~~~~~~~~~~~~
@@ -272,11 +299,15 @@ What is not proved
 
 The MSHR file tasks are bounded. PDR on the ``control`` and ``delivery_low`` tasks did not
 finish within 20 minutes each (it had reached frame 14 and frame 11). k-induction of depth 16 on
-``control`` (sby mode ``prove`` with smtbmc) ended undecided, because its induction step fails on
-the retire bound from a state that reset cannot reach, and it was not tried on the delivery tasks. The fill slots' bank write, read data and write-through ports are checked only for
-the tracked byte and target and the set and way, the error write-through data and the AR order
-are not checked, and the tag pipeline, banks and WBB around these units are not part of any
-proof. Progress of a fill slot after hand-over depends on the ready inputs and is not bounded.
+an earlier form of ``control`` (sby mode ``prove`` with smtbmc) ended undecided, because its
+induction step failed on the retire bound from a state that reset cannot reach. It has not been
+tried on the current ``control`` task or on the delivery tasks. The fill slots' bank write, read
+data and write-through ports are checked only for the tracked byte and target and the set and
+way, the error write-through data and the AR order are not checked, and the tag pipeline, banks
+and WBB around these units are not part of any proof. Progress of a fill slot after hand-over depends on the ready inputs and is not bounded.
+For the same reason the retire bound does not count cycles in which every fill slot is busy, and
+an MSHR whose beat waits behind an older beat with a late marker is bounded only once it is at
+the head.
 
 Tag pipeline hazard tests
 -------------------------
