@@ -273,7 +273,7 @@ module crl_read_tracker_formal
           && (valid_r[e] || beats_r[e] == '0) && (beats_r[e] != '0 || older_r[e] == '0);
       if (valid_r[e]) begin
         state_ok[e] &= u_dut.id_r[e] == id_r[e] && u_dut.part_r[e] == part_r[e]
-            && u_dut.ready_r[e] == data_r[e] && u_dut.issued_r[e] == (beats_r[e] == '0);
+            && u_dut.ready_r[e] == data_r[e] && u_dut.issued_now[e] == (beats_r[e] == '0);
         if (data_r[e])
           state_ok[e] &= u_dut.zero_r[e] == zero_r[e] && u_dut.error_r[e] == error_r[e];
         else state_ok[e] &= beats_r[e] == BEATS_W'(1) && !zero_r[e] && !error_r[e];
@@ -282,7 +282,7 @@ module crl_read_tracker_formal
       if (valid_r[e] && beats_r[e] != '0) begin
         chain_ok[e] = u_dut.last_r[e] == (beats_r[e] == BEATS_W'(1))
             && BEATS_W'(u_dut.beats_r[e]) == beats_r[e] - 1'b1
-            && u_dut.head_r[e] == (older_r[e] == '0)
+            && u_dut.head_now[e] == (older_r[e] == '0)
             && u_dut.linked_r[e] == younger_found[e]
             && (older_r[e] == '0 || INDEX_W'(u_dut.prev_r[e]) == older_index[e]);
       end
