@@ -233,14 +233,16 @@ the depth reaches. The result of each task names its mode and engine, for exampl
    * - Tracker ``state``
      - prove, PDR
      - The tracker's own state (valid, head, link and predecessor index, beat counts, partition
-       counts and ``o_part_ok``) matches the reference. The ``order`` task checks these too.
+       counts and ``o_part_ok``) matches the reference. The head and issued bits are compared as
+       the tracker reads them, with a bypass or a new head of the last cycle already merged in.
+       The ``order`` task checks these too.
 
 We checked that the new checks can fail. With the MSHR's stored way taken from the line address
 instead of the command, ``delivery_low`` fails on the fill write's set and way at step 8. Mutant
 m12 made PDR fail ``order`` at step 6, but its line went away when the tracker changed from a
 successor to a predecessor index. With the predecessor index of a new tracker entry pointing one
-entry off, on a copy of the RTL, ``order`` fails the chain check at step 5 and ``state`` fails it
-at step 9.
+entry off, on a copy of the RTL, ``order`` fails the chain check at step 6 and ``state`` fails it
+at step 7.
 
 Each MSHR rule that follows the release at the fill beat was also run against a one-line change
 of the MSHR file on a copy of the RTL, in ``control`` and on seed 1 of the simulation:
