@@ -1,9 +1,10 @@
 // MSHR file: one entry per outstanding line miss, with its targets.
 // The tag pipeline allocates and merges through one command per cycle, and
 // every status bit it reads back comes from registers. Write targets go into
-// a line buffer RAM. The fill beat closes the MSHR, its merged line is loaded
-// into a reserved fill slot, and two cycles after the beat (once the victim
-// marker is done) the slot takes over and the MSHR is released.
+// a line buffer RAM. An MSHR closes to merges once its fill beat is queued.
+// The beat is taken, once the victim marker is done and no merge is still on
+// its way, by a free fill slot, which takes the MSHR's fields, and the MSHR is
+// released in that cycle.
 module crl_mshr_file
   import crl_pkg::*;
 #(
