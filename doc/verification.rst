@@ -497,15 +497,10 @@ both tests pass.
 Results
 ~~~~~~~
 
-``make coverage JOBS=3`` on this tree measured 99.0% of lines (2,514 of 2,540) and 97.5% of branch
-arms (1,490 of 1,528) of ``rtl/``. Every bin of the test plan's cover points was hit or excluded as
-listed above, so the coverage script itself passed. The target as a whole failed, because seven
-top-level tests failed outside the known failures. The DR-1 evicted-line read and the PM-1 read
-after a sent overtake fail on the default and small builds, and the directed serial sequence and
-two partition tests fail on the small build. All of them compare victims or evictions with the
-model, and the three we ran in the simulator (``test_review`` and ``test_protocol`` on the default
-build, ``test_serial`` on the small build) fail there in the same cycle. The per-file figures are
-below, for files under 100%.
+``make coverage JOBS=3`` on the tree with every feature in measured 99.9% of lines (2,770 of 2,774)
+and 99.3% of branch arms (1,623 of 1,634) of ``rtl/``, and the target passed. Every bin of the test
+plan's cover points was hit, except TP-1 at distance 1, which is excluded as listed above. The
+per-file figures are below, for files under 100%.
 
 .. list-table::
    :header-rows: 1
@@ -526,31 +521,22 @@ below, for files under 100%.
    * - ``crl_ingress_wake.sv``
      - 37/38 (97.4%)
      - 29/31 (93.5%)
-   * - ``crl_maint.sv``
-     - 47/69 (68.1%)
-     - 38/65 (58.5%)
    * - ``crl_wbb.sv``
-     - 219/222 (98.6%)
-     - 103/107 (96.3%)
+     - 237/240 (98.8%)
+     - 112/116 (96.6%)
    * - Total of ``rtl/``
-     - 2514/2540 (99.0%)
-     - 1490/1528 (97.5%)
+     - 2770/2774 (99.9%)
+     - 1623/1634 (99.3%)
 
-The run took 25 min 5 s with the three models already built, on 8 cores shared with other jobs.
-An earlier run built the three models from scratch in about 3.5 minutes. Most of the run is
-``test_maint``, which takes about 22 minutes on the default build and 10 on the small one, because
-every maintenance test waits out its walk limit. The other modules take 19 minutes of simulation
-over all runs together, the longest 2 min 49 s. Once commands complete we expect the target to take
-about 12 minutes with three jobs, which has not been measured.
+The run took 16 minutes with three jobs, building the three Verilator models from scratch, on 8
+cores shared with other jobs.
 
-The maintenance engine is the largest gap. Its start, refusal and busy logic are reached, but the
-tag pipeline never grants its ops, so the walk, settle and drain states of ``crl_maint.sv`` are
-not. These lines are reachable and are not excluded. The other misses are reachable too. Two hold
-paths of the bank read queue (``crl_bank.sv``) and the stall of an error-fill write-through
-(``crl_fill_slots.sv``) need a downstream stall in one exact cycle. The wake credit of the ingress
-(``crl_ingress_wake.sv``) saturates only when more than 15 frees are owed to waiters at once, and
-the wake on a draining WBB read queue (``crl_wbb.sv``) needs that queue full. The feedback counts
-saturate only after 65,535 events in one interval, and the interval timer only after 2^32 cycles.
+The misses are reachable and are not excluded. Two hold paths of the bank read queue
+(``crl_bank.sv``) and the stall of an error-fill write-through (``crl_fill_slots.sv``) need a
+downstream stall in one exact cycle. The wake credit of the ingress (``crl_ingress_wake.sv``)
+saturates only when more than 15 frees are owed to waiters at once, and the wake on a draining WBB
+read queue (``crl_wbb.sv``) needs that queue full. The feedback counts saturate only after 65,535
+events in one interval, and the interval timer only after 2^32 cycles.
 
 Maintenance and reset
 ---------------------
