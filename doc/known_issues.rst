@@ -35,7 +35,7 @@ Missed targets
        dependency release), the responses (bank read data through the bypass decision), the tag
        pipeline (the fan-out of the join-partition setting into T2) and a few register-file
        counters. Their worst figures move by up to 200 ps from one run to the next on the same
-       RTL. ``doc/synthesis.rst`` has the figures per unit.
+       RTL. The Synthesis document has the figures per unit.
 
 Features not complete
 ---------------------
@@ -54,11 +54,11 @@ Verification gaps
 
 - Mutants (``make mutants``): 30 live rows, of which m02 is waived and m23 and m27 are proved
   equivalent. m02 sets a register whose reset value cannot reach an output, and eqy cannot prove a
-  difference that holds only in the first cycle after reset. ``doc/verification.rst`` has the
-  results.
+  difference that holds only in the first cycle after reset. The Verification document, under
+  Mutants, has the results.
 - The MSHR file proofs (``make formal``) are bounded, because PDR did not finish on them within
-  20 minutes. The read tracker proofs are unbounded. Depths and reasons are in
-  ``doc/verification.rst``.
+  20 minutes. The read tracker proofs are unbounded. Depths and reasons are in the
+  Verification document, under Formal.
 - The top-level R-1 test (``test_r1_clean_victim_refill_behind_queued_hit``) checks data, but with
   a four-entry bank queue a design without the fill marker would probably still pass it. The bank
   testbench covers the case (``clean_victim_refill``), and it fails when its fill is driven before

@@ -54,7 +54,7 @@ all on one clock at a target of 425 MHz in ASAP7.
   `JOIN_EN`, `FEEDBACK_EN`. Two builds ship: the default build and the lean build, which clears all
   three options.
 
-The open points are listed in `doc/known_issues.rst`.
+The open points are listed in the Known issues document.
 
 ## Measured results
 
@@ -69,7 +69,7 @@ The open points are listed in `doc/known_issues.rst`.
 | worst setup slack at 425 MHz, full size, slow corner | 0 ps or better | -168 ps (layout estimate +23 ps) | `make synth` |
 | line and branch coverage | at least 90% | 99.9% of lines, 99.3% of branch arms, every cover-point bin hit or excluded | `make coverage` |
 
-The streaming and timing misses are explained in `doc/known_issues.rst`, with every other open
+The streaming and timing misses are explained in the Known issues document, with every other open
 point.
 
 ## Using the repository
