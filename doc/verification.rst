@@ -129,8 +129,8 @@ rows named.
 ``make ci`` runs ``make mutants-ci``, which is the same run restricted to the units listed in
 ``MUTANT_UNITS`` in the top makefile. A unit joins that list in the change where its own tests
 first pass. All nine units with rows (ingress, MSHR file, tag pipeline, banks, WBB, responses,
-registers, feedback and the maintenance engine) are listed. RUN_TIME The top-level rows take
-most of that time. A run with eight jobs on an idle machine, the CI case, has not been measured.
+registers, feedback and the maintenance engine) are listed. In the CI run (``.ci/run`` on a clean
+clone, eight jobs) the table took about 7 minutes, most of it in the top-level rows.
 
 Results
 ~~~~~~~
@@ -146,7 +146,25 @@ the draw never reaches the changed line, the row names the test that does and th
 alone keeps the grant until it enters T0) and m34 (``test_perf.test_hit_throughput``, which sees
 the acceptance rate halve).
 
-RESULTS_TABLE
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Result
+     - Rows
+   * - killed
+     - 27: m01, m03, m05, m07, m08, m10, m11, m13, m14, m16 to m22, m24 to m26, m29 to m32, m34 to
+       m37
+   * - survived, proved equivalent
+     - 2: m23, m27
+   * - survived, waived
+     - 1: m02
+   * - retired
+     - 7: m04, m06, m09, m12, m15, m28 (line gone), m33 (not built)
+   * - undecided, timed out
+     - none
+
+The figures are from ``make mutants-ci`` in the CI run, which covers every live row.
 
 m14 mixes up the bank's contest between a fill write and the queue head, so a lone head or a lone
 fill waits every other cycle. No data goes wrong, and the ``issue_rate`` test of the bank testbench
