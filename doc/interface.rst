@@ -750,21 +750,10 @@ The following special cases apply:
   pollution step leaves the level alone.
 * In a build without feedback nothing is counted, the strobe never fires and every level stays 7.
 
-Registers
----------
-
-.. include:: registers.rst
-
-Features not yet implemented
-----------------------------
-
-The rules below are part of the specification, but this release does not implement them. The
-reference model follows them already.
-
 Maintenance operations
-~~~~~~~~~~~~~~~~~~~~~~
+----------------------
 
-Not yet implemented in this release. Software starts an operation through MAINT_CMD and
+Software starts an operation through MAINT_CMD and
 MAINT_TARGET (see the register map). Clean writes every dirty line in scope back to memory and
 keeps it valid and clean. Invalidate makes every line in scope invalid, and dirty data is lost.
 Flush writes the dirty lines in scope back and invalidates every line in scope. The scope is the
@@ -801,3 +790,8 @@ returns the latest data written whatever its order against the visit.
 
 The join partition is released with a partition command naming it. Flush is the usual release. It
 writes the dirty join lines back and frees their ways for the next build.
+
+Registers
+---------
+
+.. include:: registers.rst
