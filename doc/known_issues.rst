@@ -27,8 +27,9 @@ Missed targets
        the R input register and the reuse leave about four cycles above the latency. Two rounds of
        changes took the rate from 0.439 to 0.455.
    * - Setup timing at 425 MHz, slow corner
-     - worst slack -168 ps at full size (total -5,969 ps, layout estimate +23 ps), ``make synth``;
-       -275 ps at the layout size, ``make synth-small``
+     - worst slack -232 ps at full size on the final RTL (total -28,637 ps, layout estimate
+       +18 ps), and -168 ps in the best run on nearly the same RTL, ``make synth``; -275 ps at the
+       layout size, ``make synth-small``
      - The victim choice moved from T3 to T2 and three rounds of RTL fixes in the other units took
        the full-size worst slack from -423 ps to -168 ps and the failing endpoints from thousands
        to about a hundred. The remaining paths are the ingress (the T3 result through the

@@ -66,7 +66,7 @@ The open points are listed in the Known issues document.
 | victim hit-rate drop under a streaming aggressor (256-set build) | at most 2 points | 0.0 points | `make isolation` |
 | victim MSHR wait, 99th percentile (256-set build) | at most 8 cycles | 6 cycles | `make isolation` |
 | prefetch level of a low-accuracy core | minimum within two intervals | minimum 1.41 intervals after the accuracy fell | `make test` |
-| worst setup slack at 425 MHz, full size, slow corner | 0 ps or better | -168 ps (layout estimate +23 ps) | `make synth` |
+| worst setup slack at 425 MHz, full size, slow corner | 0 ps or better | -232 ps on the final RTL, layout estimate +18 ps (best run -168 ps) | `make synth` |
 | line and branch coverage | at least 90% | 99.9% of lines, 99.3% of branch arms, every cover-point bin hit or excluded | `make coverage` |
 
 The streaming and timing misses are explained in the Known issues document, with every other open
