@@ -137,7 +137,11 @@ Results
 
 Slacks are from the synthesis timer (ideal clock, wires estimated by fan-out) and the layout
 estimate from the synthesis tool's model of placement and clock tree. Negative numbers are misses.
-The figures below were measured with ``make synth`` and ``make synth-small`` on the current RTL.
+The figures below were measured with ``make synth`` and ``make synth-small`` on the RTL before the
+last tag pipeline change, which sends a stopped maintenance op round alone and adds a few gates to
+the grant. A later ``make synth`` on the final RTL gave a worst slack of -232 ps (total -28,637 ps,
+layout estimate +18 ps), with the ingress at -61 ps, the tag pipeline at -198 ps, the responses at
+-232 ps and the registers at -112 ps, which is within the run-to-run spread described below.
 
 .. list-table::
    :header-rows: 1
