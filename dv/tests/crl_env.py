@@ -717,6 +717,13 @@ class Env:
             f"{len(self.mem.write_log)} writes)"
         )
 
+    async def wait_memory_read(self, line, limit=2000):
+        for _ in range(limit):
+            if line in self.mem.reads_in_flight.values():
+                return
+            await RisingEdge(self.clock)
+        self.fail(f"no memory read of {line:#x} within {limit} cycles")
+
     async def drain(self, limit=200000):
         start = self.cycle
         while self.sb.outstanding() or self.up.sent_reads or self.up.sent_writes:

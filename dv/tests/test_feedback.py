@@ -172,14 +172,6 @@ def set_lines(env, set_index, tags):
     return lines
 
 
-async def wait_memory_read(env, line, limit=2000):
-    for _ in range(limit):
-        if line in env.mem.reads_in_flight.values():
-            return
-        await RisingEdge(env.clock)
-    env.fail(f"no memory read of {line:#x} within {limit} cycles")
-
-
 async def late_prefetch(env, line, prefetcher, demander):
     """A prefetch whose fill is held while a demand read merges into it."""
     env.sb.use_model = False
@@ -197,7 +189,7 @@ async def late_prefetch(env, line, prefetcher, demander):
         outcomes.append(outcome)
         requests.append(request)
         if ident == 1:
-            await wait_memory_read(env, line)
+            await env.wait_memory_read(line)
             await env.wait_request(request)
 
     # The demand has merged long before the fill is let go.

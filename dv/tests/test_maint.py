@@ -809,7 +809,7 @@ async def test_dr11_flush_after_held_write(dut):
         env.mem.hold(line)
         read = env.up.read(line, ident=2, user=user)
         read.expect_data = bytes(read_outcome.data)
-        await wait_memory_read(env, line)
+        await env.wait_memory_read(line)
         write = env.up.write(line, data, strb, ident=3, user=user)
         for _ in range(200):
             if write.accept_cycle is not None:
@@ -830,14 +830,6 @@ async def test_dr11_flush_after_held_write(dut):
                      f"{first_difference(env.model.memory[line], env.mem.data(line))}")
         await read_all(env, [line])
     env.finish()
-
-
-async def wait_memory_read(env, line, limit=2000):
-    for _ in range(limit):
-        if line in env.mem.reads_in_flight.values():
-            return
-        await RisingEdge(env.clock)
-    env.fail(f"no memory read of {line:#x}")
 
 
 async def r2_case(env, op, set_index):
@@ -995,7 +987,7 @@ async def test_pending_fills_in_scope(dut):
         pending = env.up.read(read, ident=2, user=user)
         pending.expect_data = bytes(read_outcome.data)
         for line in (written, read):
-            await wait_memory_read(env, line)
+            await env.wait_memory_read(line)
         run = await start_command(env, op, SCOPE_PARTITION, part=1)
 
         # The walk handles both lines only once their fills have landed.

@@ -92,14 +92,6 @@ async def settle(env):
     await env.quiesce()
 
 
-async def wait_memory_read(env, line, limit=2000):
-    for _ in range(limit):
-        if line in env.mem.reads_in_flight.values():
-            return
-        await RisingEdge(env.clock)
-    env.fail(f"no memory read of {line:#x} within {limit} cycles")
-
-
 async def wait_accepted(env, requests, limit):
     for _ in range(limit):
         if all(request.accept_cycle is not None for request in requests):
@@ -301,7 +293,7 @@ async def test_way_mask_change_in_flight(dut):
             env.fail("partial write miss not accepted")
         read_miss, _ = issue_exact(env, "read", second, user, 2)
         for line in (first, second):
-            await wait_memory_read(env, line)
+            await env.wait_memory_read(line)
         await configure(env, 1, way_mask=0x00F0)
         await ClockCycles(env.clock, 4)
         for line in (first, second):
@@ -349,7 +341,7 @@ async def test_promotion_by_another_partition(dut):
         reads = len(env.mem.read_log)
         writes = len(env.mem.write_log)
         prefetch_outcome, prefetch = issue_exact(env, "read", line, prefetcher, 4)
-        await wait_memory_read(env, line)
+        await env.wait_memory_read(line)
         await env.wait_request(prefetch)
         if kind == "read":
             demand_outcome, demand = issue_exact(env, "read", line, demander, 5)
@@ -394,7 +386,7 @@ async def test_prefetch_cap_and_promotion(dut):
         env.mem.hold(line)
         env.up.read(line, 1, prefetch)
     for line in held:
-        await wait_memory_read(env, line)
+        await env.wait_memory_read(line)
 
     # One over the cap is dropped.
     extra = preload_lines(env, 80, (0x41,))[0]

@@ -16,7 +16,6 @@ from test_review import (
     settle,
     shadow_of,
     wait_accepted,
-    wait_memory_read,
 )
 
 PART_CONFIG = 0x200
@@ -203,7 +202,7 @@ async def test_pm2_beats_for_last_fill_slot(dut):
                 env.mem.hold(line)
             misses = [env.up.read(line, ident=1 + index % 8) for index, line in enumerate(slow + fast)]
             for line in slow + fast:
-                await wait_memory_read(env, line)
+                await env.wait_memory_read(line)
             first, second = (ident_of(env, line) for line in fast)
 
             # Read-modify-writes in bank 0 hold up the fill writes there.
@@ -269,7 +268,7 @@ async def test_pm3_replay_when_last_fill_frees(dut):
 
         env.mem.hold(first)
         miss = env.up.read(first, ident=1, user=user)
-        await wait_memory_read(env, first)
+        await env.wait_memory_read(first)
         await ClockCycles(env.clock, 4)
         fills = len(env.mem.fill_log)
         if after < 0:
@@ -317,7 +316,7 @@ async def test_write_merged_into_prefetch(dut):
 
         env.mem.hold(line)
         prefetch = env.up.read(line, ident=4, user=user_bits(prefetch=True, core=2))
-        await wait_memory_read(env, line)
+        await env.wait_memory_read(line)
         await env.wait_request(prefetch)
         if prefetch.resp != OKAY:
             env.fail("prefetch R beat not OKAY")

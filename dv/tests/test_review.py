@@ -51,14 +51,6 @@ async def read_back(env, lines):
     await settle(env)
 
 
-async def wait_memory_read(env, line, limit=2000):
-    for _ in range(limit):
-        if line in env.mem.reads_in_flight.values():
-            return
-        await RisingEdge(env.clock)
-    env.fail(f"no memory read of {line:#x}")
-
-
 async def place(env, steps):
     """Queue each (offset, issue) on the falling edge `offset` cycles from now."""
     requests = []
@@ -228,7 +220,7 @@ async def fill_beat_race(env, line, kind, lead, after):
     """Hold the fill of line, then send a request `after` cycles after releasing it."""
     env.mem.hold(line)
     env.up.read(line, ident=5, user=user_bits(prefetch=True))
-    await wait_memory_read(env, line)
+    await env.wait_memory_read(line)
     await ClockCycles(env.clock, lead)
     fills = len(env.mem.fill_log)
     if after < 0:
@@ -316,7 +308,7 @@ async def test_dr4_victim_with_bank_contention(dut):
                 env.up.read(fill, ident=3)
                 fills.append(fill)
             for fill in fills:
-                await wait_memory_read(env, fill)
+                await env.wait_memory_read(fill)
 
             # The partial write hits fill the bank queue with read-modify-writes, and the miss
             # comes right after them, so its victim read waits behind them.
@@ -360,7 +352,7 @@ async def test_dr12_error_fill_then_access(dut):
         first = env.up.read(failing, ident=1)
         first.expect_resp = SLVERR
         first.expect_data = bytes(LINE_BYTES)
-        await wait_memory_read(env, failing)
+        await env.wait_memory_read(failing)
         await ClockCycles(env.clock, 4)
         env.mem.release(failing)
         await ClockCycles(env.clock, after)
@@ -432,7 +424,7 @@ async def test_demand_hit_on_inflight_prefetch(dut):
         env.mem.hold(line)
         reads = len(env.mem.read_log)
         prefetch = env.up.read(line, ident=4, user=user_bits(prefetch=True, core=5))
-        await wait_memory_read(env, line)
+        await env.wait_memory_read(line)
         await env.wait_request(prefetch)
         if prefetch.resp != OKAY or prefetch.rdata != bytes(LINE_BYTES):
             env.fail("prefetch R beat not OKAY with zero data")
@@ -493,7 +485,7 @@ async def test_r1_clean_victim_refill_behind_queued_hit(dut):
                 env.up.read(fill, ident=3)
                 fills.append(fill)
             for fill in fills:
-                await wait_memory_read(env, fill)
+                await env.wait_memory_read(fill)
 
             # Read-modify-writes ahead of the hit, short of filling the four-entry bank queue
             hits = [env.up.write(line, random_line_data(env.rng), PARTIAL, ident=7) for line in busy[:hit_count]]
@@ -548,7 +540,7 @@ async def test_r3_same_line_waiter_with_all_mshrs_busy(dut):
                 env.mem.hold(line)
                 held.append(env.up.read(line, ident=16 + index))
             for request in held:
-                await wait_memory_read(env, request.line)
+                await env.wait_memory_read(request.line)
             target = held[0].line
 
             # Reads to other lines wait for any MSHR, then the write to the held line waits behind
@@ -635,7 +627,7 @@ async def force_out(env, set_index, tag):
     for index, line in enumerate(lines):
         env.up.read(line, ident=32 + index)
     for line in lines:
-        await wait_memory_read(env, line)
+        await env.wait_memory_read(line)
     for line in lines:
         env.mem.release(line)
     await settle(env)
@@ -784,7 +776,7 @@ async def test_tp2_write_hit_ahead_of_hit_and_error_invalidate(dut):
         miss = env.up.read(failing, ident=1)
         miss.expect_resp = SLVERR
         miss.expect_data = bytes(LINE_BYTES)
-        await wait_memory_read(env, failing)
+        await env.wait_memory_read(failing)
         await ClockCycles(env.clock, 4)
         fills = len(env.mem.fill_log)
         if after < 0:
@@ -1043,7 +1035,7 @@ async def test_tp5_invalidate_ahead_of_allocation_at_minimum(dut):
         miss = env.up.read(failing, ident=2, user=owner_user)
         miss.expect_resp = SLVERR
         miss.expect_data = bytes(LINE_BYTES)
-        await wait_memory_read(env, failing)
+        await env.wait_memory_read(failing)
         allocated = env.cycle
         await ClockCycles(env.clock, 4)
 
