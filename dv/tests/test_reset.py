@@ -179,38 +179,27 @@ async def test_apb_first_cycle_after_reset(dut):
     env.finish()
 
 
+def drive_address(env, channel, line, ident, user):
+    """Put one AR or AW beat on the pins and raise its valid."""
+    dut = env.dut
+    for name, value in (("addr", line), ("id", ident), ("len", 0), ("size", 6), ("burst", 1),
+                        ("cache", 3), ("user", user), ("lock", 0), ("prot", 0), ("qos", 0)):
+        getattr(dut, f"s_axi_{channel}{name}").value = value
+    getattr(dut, f"s_axi_{channel}valid").value = 1
+
+
 def drive_read(env, line, ident, user=0):
     """Put a read on the AR pins directly and hand it to the monitor."""
-    dut = env.dut
     request = Request("read", line, ident, user, 0)
     env.up.sent_reads.append(request)
-    dut.s_axi_araddr.value = line
-    dut.s_axi_arid.value = ident
-    dut.s_axi_arlen.value = 0
-    dut.s_axi_arsize.value = 6
-    dut.s_axi_arburst.value = 1
-    dut.s_axi_arcache.value = 3
-    dut.s_axi_aruser.value = user
-    for name in ("arlock", "arprot", "arqos"):
-        getattr(dut, f"s_axi_{name}").value = 0
-    dut.s_axi_arvalid.value = 1
+    drive_address(env, "ar", line, ident, user)
     return request
 
 
 def drive_write(env, line, data, ident, user=0):
-    dut = env.dut
     request = Request("write", line, ident, user, 0, data, FULL_STRB)
     env.up.sent_writes.append(request)
-    dut.s_axi_awaddr.value = line
-    dut.s_axi_awid.value = ident
-    dut.s_axi_awlen.value = 0
-    dut.s_axi_awsize.value = 6
-    dut.s_axi_awburst.value = 1
-    dut.s_axi_awcache.value = 3
-    dut.s_axi_awuser.value = user
-    for name in ("awlock", "awprot", "awqos"):
-        getattr(dut, f"s_axi_{name}").value = 0
-    dut.s_axi_awvalid.value = 1
+    drive_address(env, "aw", line, ident, user)
     env.up.w.send_nowait(AxiWTransaction(wdata=to_int(data), wstrb=FULL_STRB, wlast=1))
     return request
 
