@@ -47,12 +47,55 @@ sim_env = COCOTB_TOPLEVEL=crl_tb_top COCOTB_TEST_MODULES=$(2) COCOTB_RANDOM_SEED
 SIM_RUNS := $(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(BUILD)/tb/$(b)/$(m)/results.xml))
 VL_RUNS := $(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(BUILD)/tb-verilator/$(b)/$(m)/results.xml))
 
+# Random soak, one run per build and seed, and one per directed case in dv/tests/cases. CI runs
+# SOAK_CI_SEEDS on every build, and make soak runs SEEDS more seeds from SOAK_FIRST_SEED.
+SOAK_BUILDS ?= $(BUILDS)
+SOAK_CI_SEEDS ?= 1 2
+SEEDS ?= 10
+SOAK_FIRST_SEED ?= 1001
+SOAK_SEEDS := $(shell seq $(SOAK_FIRST_SEED) $$(($(SOAK_FIRST_SEED) + $(SEEDS) - 1)))
+SOAK_CASES := $(wildcard $(TESTS_DIR)/cases/soak-*.txt)
+SOAK_REQUIRE := --require-cover top.soak.=soak
+
+define soak_run
+$(BUILD)/tb/$(1)/$(2)/results.xml:
+	@mkdir -p $$(@D)
+	@rm -f $$(@D)/measurements.json $$(@D)/coverage.yml $$(@D)/sim.rc
+	@echo "run $(1) $(2)"
+	@cd $$(@D) && $(call sim_env,$(1),test_soak) $(3) CRL_RESULTS_DIR=$$(@D) COCOTB_RESULTS_FILE=$$@ \
+		timeout $(RUN_TIMEOUT) env $(SIM_COCOTB_CMD) $(call SIM_FILE_LIST,$(RTL_DIR)/$(call config,$(1),1)) \
+		$(TB_TOP) --top crl_tb_top \
+		$(call SIM_PARAM,SETS,$(call config,$(1),2)) $(call SIM_PARAM,MSHRS,$(call config,$(1),3)) \
+		$(call SIM_RANDOM_START,$(SEED),crl_llc_slice) > sim.log 2>&1; echo $$$$? > sim.rc
+endef
+
+# A case file soak-BUILD-NAME.txt runs on the build its name gives.
+soak_case_build = $(word 2,$(subst -, ,$(notdir $(1))))
+SOAK_CI_RUNS := $(foreach b,$(SOAK_BUILDS),$(foreach s,$(SOAK_CI_SEEDS),$(BUILD)/tb/$(b)/soak-$(s)/results.xml)) \
+	$(foreach c,$(SOAK_CASES),$(BUILD)/tb/$(call soak_case_build,$(c))/$(basename $(notdir $(c)))/results.xml)
+SOAK_RUNS := $(foreach b,$(SOAK_BUILDS),$(foreach s,$(SOAK_SEEDS),$(BUILD)/tb/$(b)/soak-$(s)/results.xml))
+
+$(foreach b,$(SOAK_BUILDS),$(foreach s,$(sort $(SOAK_CI_SEEDS) $(SOAK_SEEDS)),$(eval $(call soak_run,$(b),soak-$(s),CRL_SOAK_SEED=$(s)))))
+$(foreach c,$(SOAK_CASES),$(eval $(call soak_run,$(call soak_case_build,$(c)),$(basename $(notdir $(c))),CRL_SOAK_CASE=$(c))))
+SIM_RUNS += $(SOAK_CI_RUNS)
+
+.PHONY: soak soak-runs
+soak:
+	@rm -f $(SOAK_RUNS)
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) -f $(firstword $(MAKEFILE_LIST)) soak-runs
+	@$(PYTHON) $(TESTS_DIR)/summary.py --known $(TESTS_DIR)/known_failures.txt --results $(BUILD)/results-soak.txt \
+		--title soak $(SOAK_REQUIRE) $(SOAK_RUNS)
+
+soak-runs: $(SOAK_RUNS)
+
+
 .PHONY: test test-verilator runs verilator-runs coverage
 
 test:
 	@rm -f $(SIM_RUNS)
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) -f $(firstword $(MAKEFILE_LIST)) runs
-	@$(PYTHON) $(TESTS_DIR)/summary.py --known $(TESTS_DIR)/known_failures.txt --results $(RESULTS) --title simulator $(SIM_RUNS)
+	@$(PYTHON) $(TESTS_DIR)/summary.py --known $(TESTS_DIR)/known_failures.txt --results $(RESULTS) --title simulator \
+		$(SOAK_REQUIRE) $(SIM_RUNS)
 
 runs: $(SIM_RUNS)
 

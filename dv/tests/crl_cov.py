@@ -216,6 +216,43 @@ def sample_maint(case):
     pass
 
 
+SOAK_OPS = ("clean", "invalidate", "flush")
+SOAK_SCOPES = ("line", "partition", "slice")
+SOAK_REQUESTS = ("demand", "prefetch", "partial", "full", "stash", "join")
+SOAK_CASES = [
+    "way mask written with misses in flight",
+    "maximum written with misses in flight",
+    "join release with dirty lines",
+    "demand hit on in-flight prefetch",
+    "secondary miss in WBB",
+    "start refused while busy",
+    "start refused for scope 3",
+    "fill error",
+    "write error",
+    "read length error",
+    "write length error",
+    "join enable changed",
+    "stash partition changed",
+    "MSHR reservation changed",
+    "weight changed",
+    "minimum changed",
+]
+
+
+SOAK_MEETS = [f"{op} {scope} {kind}" for op in SOAK_OPS for scope in SOAK_SCOPES for kind in SOAK_REQUESTS]
+
+
+# The join bins are filled only where the join partition is built
+@CoverPoint("top.soak.maint_meets", xf=lambda op, scope, kind: f"{op} {scope} {kind}", bins=SOAK_MEETS)
+def sample_soak_meet(op, scope, kind):
+    pass
+
+
+@CoverPoint("top.soak.case", xf=lambda case: case, bins=SOAK_CASES)
+def sample_soak(case):
+    pass
+
+
 def export(directory):
     directory.mkdir(parents=True, exist_ok=True)
     coverage_db.export_to_yaml(str(directory / "coverage.yml"))

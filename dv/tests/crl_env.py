@@ -506,7 +506,7 @@ class Scoreboard:
 
 
 class Env:
-    def __init__(self, dut, latency=20, model=True, predictor_active=None):
+    def __init__(self, dut, latency=20, model=True, predictor_active=None, memory_class=Memory):
         self.dut = dut
         self.build = Build(dut)
         self.clock = dut.clk
@@ -527,7 +527,7 @@ class Env:
 
         dut.rst_n.value = 0
         self.up = Upstream(dut, self.clock, self.reset_signal)
-        self.mem = Memory(self, dut, self.clock, self.reset_signal, latency=latency)
+        self.mem = memory_class(self, dut, self.clock, self.reset_signal, latency=latency)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), self.clock)
         self.apb.exception_enabled = False
         self.sb = Scoreboard(self)

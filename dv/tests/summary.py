@@ -60,6 +60,8 @@ def main():
     parser.add_argument("--results", required=True)
     parser.add_argument("--title", default="simulator")
     parser.add_argument("--known", default=None)
+    parser.add_argument("--require-cover", action="append", default=[], metavar="POINT_PREFIX=RUN_PREFIX",
+                        help="fail on an empty bin of these points, merged over the runs of that prefix")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
     known = read_known(args.known)
@@ -113,6 +115,23 @@ def main():
         empty = [key for key, count in bins.items() if not count]
         if empty:
             holes.append(f"{point}: {len(empty)} of {len(bins)} bins empty ({', '.join(map(str, empty[:6]))})")
+
+    # Required bins fail the summary, once runs that fill them are in the list.
+    for rule in args.require_cover:
+        prefix, _, run_prefix = rule.partition("=")
+        runs = [Path(name).parent for name in args.files if Path(name).parent.name.startswith(run_prefix)]
+        if not runs:
+            continue
+        required = merge_coverage(run / "coverage.yml" for run in runs)
+        points = {point: bins for point, bins in required.items() if point.startswith(prefix)}
+        if not points:
+            failed += 1
+            lines.append(f"FAIL cover points {prefix}*: none recorded by the {run_prefix} runs")
+        for point, bins in sorted(points.items()):
+            for key, count in bins.items():
+                if not count:
+                    failed += 1
+                    lines.append(f"FAIL cover point {point}: bin '{key}' empty after the {run_prefix} runs")
 
     report = [f"Top-level results ({args.title})", ""]
     report += lines

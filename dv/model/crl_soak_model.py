@@ -1,0 +1,205 @@
+"""Values each line may hold under mixed traffic racing maintenance commands."""
+
+from functools import lru_cache
+
+try:
+    from .crl_maint_model import OP_INVALIDATE, SCOPE_LINE, SCOPE_PARTITION
+except ImportError:
+    from crl_maint_model import OP_INVALIDATE, SCOPE_LINE, SCOPE_PARTITION
+
+LINE_BYTES = 64
+
+
+@lru_cache(maxsize=4096)
+def strobe_mask(strb):
+    """A 64-bit byte strobe widened to a 512-bit bit mask."""
+    mask = 0
+    for index in range(LINE_BYTES):
+        if strb >> index & 1:
+            mask |= 0xFF << (8 * index)
+    return mask
+
+
+def merge(old, data, mask):
+    return (old & ~mask) | (data & mask)
+
+
+class Line:
+    def __init__(self, value):
+        self.values = {value}
+        self.history = {value}
+        self.owners = set()
+        self.writes = 0
+        self.generation = 0
+
+
+class Window:
+    """One maintenance command from its start to the DONE the testbench saw."""
+
+    def __init__(self, serial, command, start, set_of):
+        self.serial = serial
+        self.command = command
+        self.start = start
+        self.set_of = set_of
+        self.writes = {}
+        self.since_start = {}
+
+    @property
+    def loses_data(self):
+        return self.command.op == OP_INVALIDATE
+
+    def may_cover(self, line, owners):
+        command = self.command
+        if command.scope == SCOPE_LINE:
+            return self.set_of(line) == command.set_index
+        if command.scope == SCOPE_PARTITION:
+            return command.part in owners
+        return True
+
+    def surely_covers(self, owners):
+        command = self.command
+        if command.scope == SCOPE_LINE:
+            return False
+        if command.scope == SCOPE_PARTITION:
+            return owners == {command.part}
+        return True
+
+
+class Token:
+    """What a read saw of its line when it was accepted."""
+
+    def __init__(self, line, state, window, serial, cycle):
+        self.line = line
+        self.values = frozenset(state.values)
+        self.writes = state.writes
+        self.generation = state.generation
+        self.window = window
+        self.window_writes = len(window.writes.get(line, ())) if window else 0
+        self.serial = serial
+        self.cycle = cycle
+
+
+class SoakImage:
+    """Sets of values a read of each line may return, in the line's acceptance order.
+
+    Requests to one line take effect in acceptance order, so without maintenance a
+    line has one value. Clean and flush never lose data. An invalidate racing a line
+    makes its value depend on whether the visit of its set came before or after each
+    request, and on what memory held when the line was read again. memory_since(line,
+    cycle) gives every value downstream memory held for the line from that cycle on.
+    A read that nothing raced narrows its line to the value it returned.
+    """
+
+    def __init__(self, memory_since, set_of):
+        self.memory_since = memory_since
+        self.set_of = set_of
+        self.lines = {}
+        self.window = None
+        self.windows = {}
+        self.serial = 0
+
+    def add(self, line, value):
+        if line not in self.lines:
+            self.lines[line] = Line(value)
+        return self.lines[line]
+
+    def state(self, line):
+        return self.lines[line]
+
+    def add_owner(self, line, part):
+        self.lines[line].owners.add(part)
+
+    # Writes
+    def write(self, line, data, strb):
+        if not strb:
+            return
+        mask = strobe_mask(strb)
+        state = self.lines[line]
+        state.values = {merge(value, data, mask) for value in state.values}
+        state.history |= state.values
+        state.writes += 1
+        window = self.window
+        if window is None:
+            return
+        if window.loses_data:
+            window.writes.setdefault(line, []).append((data, mask))
+        else:
+            window.since_start.setdefault(line, set()).update(state.values)
+
+    # Reads
+    def accept_read(self, line, cycle):
+        return Token(line, self.lines[line], self.window, self.serial, cycle)
+
+    def _branch(self, window, line, writes):
+        """Values if the visit of the line's set came before any suffix of the window's writes.
+
+        The line was then read again from memory, at any time since the start, and took the
+        writes after the visit. A suffix over a base is (base & ~covered) | written.
+        """
+        suffixes = [(0, 0)]
+        covered = written = 0
+        for data, mask in reversed(writes):
+            written |= data & mask & ~covered
+            covered |= mask
+            suffixes.append((covered, written))
+        found = set()
+        for base in self.memory_since(line, window.start):
+            for covered, written in suffixes:
+                found.add((base & ~covered) | written)
+        return found
+
+    def allowed(self, token):
+        line = token.line
+        state = self.lines[line]
+        allowed = set(token.values)
+        window = token.window
+        if window is not None and window.loses_data and window.may_cover(line, state.owners):
+            writes = window.writes.get(line, [])[: token.window_writes]
+            allowed |= self._branch(window, line, writes)
+        # Windows opened after the read was accepted: the read may come after their visit.
+        for serial in range(token.serial + 1, self.serial + 1):
+            later = self.windows.get(serial)
+            if later is not None and later.loses_data and later.may_cover(line, state.owners):
+                allowed |= self.memory_since(line, later.start)
+        return allowed
+
+    def seen(self, token, value):
+        """Narrow the line to a read's value when nothing raced that read."""
+        state = self.lines[token.line]
+        quiet = (token.window is None and self.window is None and token.serial == self.serial
+                 and state.writes == token.writes and state.generation == token.generation)
+        if quiet and value in state.values:
+            state.values = {value}
+
+    # Maintenance
+    def start(self, command, cycle):
+        self.serial += 1
+        self.window = Window(self.serial, command, cycle, self.set_of)
+        self.windows[self.serial] = self.window
+        if not self.window.loses_data:
+            for line, state in self.lines.items():
+                self.window.since_start[line] = set(state.values)
+        return self.window
+
+    def complete(self, memory_now):
+        """Close the running command once DONE was seen. Returns the problems found."""
+        window = self.window
+        self.window = None
+        problems = []
+        for line, state in self.lines.items():
+            if not window.may_cover(line, state.owners):
+                continue
+            if window.loses_data:
+                branch = self._branch(window, line, window.writes.get(line, []))
+                state.values = branch if window.surely_covers(state.owners) else state.values | branch
+                state.history |= state.values
+                state.generation += 1
+            elif window.surely_covers(state.owners):
+                # Memory holds the value the line had at the visit or a later one.
+                held = memory_now(line)
+                if held not in window.since_start.get(line, state.values):
+                    problems.append(line)
+        # Only reads still outstanding refer to old windows, and those are short.
+        for serial in [serial for serial in self.windows if serial < window.serial - 4]:
+            del self.windows[serial]
+        return problems
