@@ -17,7 +17,7 @@ UNIT_BENCHES := $(patsubst %/Makefile,%,$(shell grep -l '^test[[:space:]]*:' dv/
 LINT_TARGETS := $(BUILDS:%=lint-%)
 ELAB_TARGETS := $(BUILDS:%=elab-%)
 
-.PHONY: ci lint elab test coverage model mutants mutants-ci synth synth-small clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: ci lint elab test soak coverage model mutants mutants-ci synth synth-small clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 ci: lint test elab formal mutants-ci coverage
 
@@ -45,6 +45,12 @@ test:
 	done; \
 	echo "testbenches: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# Random soak, SEEDS seeds on every build (make test runs two seeds a build)
+SEEDS ?= 10
+
+soak:
+	$(MAKE) -C dv soak SEEDS=$(SEEDS)
 
 # Partition isolation target on the 256-set build, outside the regular suite for its run time
 .PHONY: isolation

@@ -78,6 +78,7 @@ SOAK_RUNS := $(foreach b,$(SOAK_BUILDS),$(foreach s,$(SOAK_SEEDS),$(BUILD)/tb/$(
 $(foreach b,$(SOAK_BUILDS),$(foreach s,$(sort $(SOAK_CI_SEEDS) $(SOAK_SEEDS)),$(eval $(call soak_run,$(b),soak-$(s),CRL_SOAK_SEED=$(s)))))
 $(foreach c,$(SOAK_CASES),$(eval $(call soak_run,$(call soak_case_build,$(c)),$(basename $(notdir $(c))),CRL_SOAK_CASE=$(c))))
 SIM_RUNS += $(SOAK_CI_RUNS)
+VL_RUNS += $(foreach b,$(SOAK_BUILDS),$(foreach s,$(SOAK_CI_SEEDS),$(BUILD)/tb-verilator/$(b)/soak-$(s)/results.xml))
 
 .PHONY: soak soak-runs
 soak:
@@ -166,6 +167,20 @@ $(BUILD)/tb-verilator/$(1)/$(2)/results.xml: $(BUILD)/tb-verilator/$(1)/obj/Vtop
 		+verilator+coverage+file+$$(@D)/coverage.dat > sim.log 2>&1; echo $$$$? > sim.rc
 endef
 $(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(eval $(call verilator_run,$(b),$(m)))))
+
+# The CI soak seeds run under Verilator too, so that the coverage target sees the soak's bins.
+define verilator_soak_run
+$(BUILD)/tb-verilator/$(1)/$(2)/results.xml: $(BUILD)/tb-verilator/$(1)/obj/Vtop
+	@mkdir -p $$(@D)
+	@rm -f $$(@D)/measurements.json $$(@D)/coverage.yml $$(@D)/sim.rc
+	@echo "run $(1) $(2) (Verilator)"
+	@cd $$(@D) && $(call sim_env,$(1),test_soak) $(3) CRL_RESULTS_DIR=$$(@D) COCOTB_RESULTS_FILE=$$@ \
+		PYGPI_PYTHON_BIN=$(VL_PYTHON) \
+		GPI_USERS='$(VL_GPI_USERS)' \
+		timeout $(VL_RUN_TIMEOUT) $$< +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+		+verilator+coverage+file+$$(@D)/coverage.dat > sim.log 2>&1; echo $$$$? > sim.rc
+endef
+$(foreach b,$(SOAK_BUILDS),$(foreach s,$(SOAK_CI_SEEDS),$(eval $(call verilator_soak_run,$(b),soak-$(s),CRL_SOAK_SEED=$(s)))))
 
 # Line and branch coverage of the Verilator runs, merged over every build, and the test plan's
 # cover points. A failing run fails coverage too, unless it is a known failure.

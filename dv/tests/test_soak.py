@@ -49,14 +49,26 @@ RETIRE_BOUND = 256
 WALK_CYCLES_PER_SET = 16
 WALK_MARGIN = 20000
 
+# Cycles added on either side of a set's stretch of a walk when requests meet it
+MEET_MARGIN = 16
+
+# Each build draws its own traffic from a seed
+BUILD_STREAMS = {"default": 0, "lean": 1, "small": 2}
+
 # Knobs a case file may set, with their defaults
 KNOBS = {
     "seed": None,
-    "requests": 10000,
+    "requests": 14000,
     "commands": 1000,
     "fill_error_rate": 0.25,
     "write_error_rate": 0.02,
     "phase_cycles": 2500,
+    "apb_gap_min": 20,
+    "apb_gap_max": 200,
+    "setting_share": 0.3,
+    "start_share": 0.6,
+    "refuse_share": 0.63,
+    "scope3_share": 0.65,
 }
 
 
@@ -71,7 +83,7 @@ def read_knobs(build):
                 name, value = line.split(None, 1)
                 if name not in knobs:
                     raise ValueError(f"{case}: unknown knob {name}")
-                knobs[name] = type(KNOBS[name] if KNOBS[name] is not None else 0)(value)
+                knobs[name] = (float if isinstance(KNOBS[name], float) else int)(value)
     for name in ("seed", "requests"):
         value = os.environ.get(f"CRL_SOAK_{name.upper()}")
         if value:
@@ -262,9 +274,14 @@ class Soak:
         env = self.env
         self.dut = dut
         self.build = env.build
-        self.rng = random.Random(knobs["seed"] * 7919 + 17)
+        # One stream per activity, so that a change to one leaves the others' choices alone
+        seed = knobs["seed"] * 16 + BUILD_STREAMS.get(self.build.name, 15)
+        self.rng = random.Random(seed * 7919 + 17)
+        self.traffic_rng = random.Random(seed * 7919 + 29)
+        self.phase_rng = random.Random(seed * 7919 + 43)
+        self.register_rng = random.Random(seed * 7919 + 61)
         self.mem = env.mem
-        self.mem.rng = random.Random(knobs["seed"] * 104729 + 3)
+        self.mem.rng = random.Random(seed * 104729 + 3)
         self.mem.fill_error_rate = knobs["fill_error_rate"]
         self.mem.write_error_rate = knobs["write_error_rate"]
         self.mem.on_ar = self._on_ar
@@ -375,7 +392,7 @@ class Soak:
     # Traffic
     async def traffic(self):
         env = self.env
-        rng = self.rng
+        rng = self.traffic_rng
         issued = 0
         while issued < self.knobs["requests"]:
             while env.sb.outstanding() + len(env.up.sent_reads) + len(env.up.sent_writes) >= self.outstanding:
@@ -417,7 +434,7 @@ class Soak:
 
     async def phases(self):
         env = self.env
-        rng = self.rng
+        rng = self.phase_rng
         while not self.stop:
             self.outstanding = rng.choice((4, 12, 24, 40))
             up = rng.choice((0.0, 0.1, 0.3, 0.6))
@@ -444,7 +461,7 @@ class Soak:
             request.user & 0xF == part and request.line in busy for request in self.env.sb.writes)
 
     async def change_setting(self):
-        rng = self.rng
+        rng = self.register_rng
         model = self.model
         choice = rng.random()
         if choice < 0.1:
@@ -526,11 +543,11 @@ class Soak:
         return WALK_CYCLES_PER_SET * self.build.sets + WALK_MARGIN
 
     def random_command(self):
-        rng = self.rng
+        rng = self.register_rng
         op = rng.choice((OP_CLEAN, OP_INVALIDATE, OP_FLUSH))
         scope = rng.choices((SCOPE_LINE, SCOPE_PARTITION, SCOPE_SLICE), weights=(4, 4, 2))[0]
-        parts = list(PARTS) + ([JOIN_PART, JOIN_PART] if self.join else [])
-        return op, scope, target_value(rng.choice(self.hot_sets), rng.randrange(16), rng.choice(parts))
+        part = JOIN_PART if self.join and rng.random() < 0.3 else rng.choice(PARTS)
+        return op, scope, target_value(rng.choice(self.hot_sets), rng.randrange(16), part)
 
     async def start_command(self, op, scope, target):
         env = self.env
@@ -584,7 +601,7 @@ class Soak:
         env = self.env
         before = await self.read_reg(REG_MAINT_CMD)
         await self.write_reg(REG_MAINT_STATUS, STATUS_REFUSED)
-        await self.write_reg(REG_MAINT_CMD, command_value(self.rng.choice((1, 2, 3)), 3))
+        await self.write_reg(REG_MAINT_CMD, command_value(self.register_rng.choice((1, 2, 3)), 3))
         status = await self.read_reg(REG_MAINT_STATUS)
         seen = await self.read_reg(REG_MAINT_CMD)
         if not status & STATUS_REFUSED or status & STATUS_BUSY or seen != before:
@@ -608,10 +625,12 @@ class Soak:
         self.sample_meets(command, start, done)
 
     def sample_meets(self, command, start, done):
-        """Requests in flight when the walk was estimated to visit their set.
+        """Requests in flight while the walk was estimated to be at their set.
 
         The ports do not show the visit, so the walk is taken to cross its sets evenly from the
-        start to DONE. For a line command the one set is taken at the middle.
+        start to DONE, each set getting an equal stretch of the run, widened by the time a request
+        may spend in the request table and tag pipeline. A line command has its one set for the
+        whole run.
         """
         first = bisect.bisect_left(self.accept_cycles, start - 4000)
         sets = self.build.sets
@@ -623,11 +642,12 @@ class Soak:
             if command.scope == SCOPE_LINE:
                 if set_index != command.set_index:
                     continue
-                visit = (start + done) / 2
+                arrive, leave = start, done
             else:
-                visit = start + (done - start) * (set_index + 0.5) / sets
+                arrive = start + (done - start) * set_index / sets - MEET_MARGIN
+                leave = start + (done - start) * (set_index + 1) / sets + MEET_MARGIN
             end = request.done_cycle if request.done_cycle is not None else done + 1
-            if request.accept_cycle <= visit <= end:
+            if request.accept_cycle <= leave and end >= arrive:
                 met.add(request.soak_kind)
         for kind in met:
             crl_cov.sample_soak_meet(OP_NAMES[command.op], SCOPE_NAMES[command.scope], kind)
@@ -654,21 +674,22 @@ class Soak:
 
     async def registers(self):
         env = self.env
-        rng = self.rng
+        rng = self.register_rng
         started = 0
         while not self.stop:
-            await ClockCycles(env.clock, rng.randrange(20, 200))
+            knobs = self.knobs
+            await ClockCycles(env.clock, rng.randrange(knobs["apb_gap_min"], knobs["apb_gap_max"]))
             if self.running is not None:
                 await self.poll_command()
             choice = rng.random()
-            if choice < 0.3:
+            if choice < knobs["setting_share"]:
                 await self.change_setting()
-            elif choice < 0.6 and self.running is None and started < self.knobs["commands"]:
+            elif choice < knobs["start_share"] and self.running is None and started < knobs["commands"]:
                 await self.start_command(*self.random_command())
                 started += 1
-            elif choice < 0.66 and self.running is not None:
+            elif choice < knobs["refuse_share"] and self.running is not None:
                 await self.refused_start()
-            elif choice < 0.68 and self.running is None:
+            elif choice < knobs["scope3_share"] and self.running is None:
                 await self.refused_scope()
             else:
                 await self.poll_occupancy()

@@ -87,6 +87,7 @@ calls `make ci`.
 | `make coverage` | line and branch coverage of the suite under Verilator, and the test plan's cover points |
 | `make formal` | proofs of MSHR merging (bounded) and read ordering (unbounded) at 4 MSHRs and 4 ways, and the same properties in simulation |
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` against their tests (`make mutants-ci` runs the rows of the units listed for CI) |
+| `make soak` | the mixed random soak, `SEEDS` seeds (10 by default) on each build (`make test` runs two a build) |
 | `make isolation` | the partition isolation target on the 256-set build |
 | `make model` | the two Murphi protocol models (needs Debian's `rumur`; not run in CI) |
 | `make synth` | full-size synthesis with ASAP7 SRAM macros at 425 MHz (not run in CI) |
