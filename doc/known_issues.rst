@@ -82,6 +82,12 @@ Verification gaps
 - ``make ci`` took 43 minutes in ``.ci/run`` on a clean clone, above the half hour it aims at. The
   Verilator coverage run (16 minutes), the top-level suite (10 minutes) and the mutants (7
   minutes) take most of it.
+- The random soak (``test_soak``) cannot see when the maintenance walk visits a set, so its
+  cover points for requests meeting the walk rest on an even spread of the run over the sets. It
+  checks no partition counters, no minimum occupancy and no prefetch feedback, and it checks
+  only that every full-line write to memory carried a value its line once held, not the order of
+  the writes to one line. The specification gives no bound from a fill to its R beats, so the
+  soak's bound of 256 cycles with RREADY high is its own.
 - The protocol models leave out error fills, maintenance, partitions beyond a requester with no
   allocatable way, replacement, and more than one set or bank.
 

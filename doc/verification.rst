@@ -639,3 +639,111 @@ engine. A scratch copy of the racing and R-2 tests with the command left out ran
 traffic phases without a false mismatch and failed where a missing command must fail. That run also
 showed that a WBB entry presented on a stalled AW channel already counts as sent, so the R-2 tests
 hold the channel with an earlier write-back and overtake the entry queued behind it.
+
+Random soak
+-----------
+
+The soak (``dv/tests/test_soak.py``) puts every feature of the slice to work at once, on every
+build. Six partitions send demand reads, prefetches, full and partial writes, writes with no
+strobe, stash writes, join builds and bursts with AxLEN from 1 to 3 to six sets of one random
+choice of sets, with a few lines scattered over the rest of the slice. Each partition has its own
+lines in those sets, and one request in ten goes to another partition's lines. The memory gives
+every read and every write response its own latency, fails an eighth of the lines' fills at a
+quarter of their reads, and answers one write in fifty with SLVERR. Every 2,500 cycles the soak
+draws new ready and valid gaps for all five channels on both sides, a new latency range and a new
+limit on outstanding requests, from 4 to 40.
+
+Meanwhile the APB port changes the way masks, minimum and maximum occupancies, MSHR reservations
+and weights of the six partitions, STASH_PART and JOIN_CTRL.ENABLE, and starts maintenance
+commands of every OP and SCOPE. A line command names one of the six sets and a random way, and a
+partition command names the join partition three times in ten. While a command runs, the soak also
+tries to start another one, and while none runs it asks for SCOPE 3. The settings a run writes, and
+the maintenance registers, are kept by the reference model, whose maintenance part decides each
+start. Each run also reads every line back, flushes the whole slice and compares memory.
+
+Data is checked against an image of the lines in ``dv/model/crl_soak_model.py``. Requests to one
+line take effect in acceptance order, so a line has one value as long as no invalidate races it,
+and a read must return it. While an invalidate runs, a line that it may cover has more than one
+value, because the visit of its set may come before any of the writes accepted since the start.
+Values for a visit already made start from any value memory held for the line since the start,
+and take the writes that followed the visit. After DONE a line that the command surely covered
+keeps only those, and a line it may have covered keeps both. A partition command surely covers a
+line only if that partition is the only one that can have owned it, counting the stash and join
+partitions of the requests to it, and a line command never surely covers a line, because the way
+of a line is not known under traffic. A read that nothing raced narrows its line back to the one
+value it returned. A read may get SLVERR only if a fill of its line failed after it was accepted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Check
+     - Rule
+   * - Read data and order
+     - Every OKAY read returns a value its line may hold at its place in the line's order, a
+       prefetch returns zero data, error bursts return AxLEN+1 SLVERR beats of zero data, reads of
+       one ID return in acceptance order and B responses in acceptance order
+   * - No write lost or doubled
+     - After the closing flush, memory holds each line's value, and every full-line write to memory
+       during the run carried a value that its line held at some time
+   * - Maximum occupancy
+     - OCCUPANCY, polled through the run, never exceeds MAX_LINES (or, for 16 cycles after a lowered
+       maximum, the old one)
+   * - Join lines
+     - The join partition never holds more lines than its four join ways in the three join sets, and
+       its occupancy never falls between two polls unless a maintenance command or a change of
+       JOIN_CTRL came between them
+   * - Downstream order
+     - A line never has two downstream transactions in flight, and ARID and AWID stay in range and
+       are never reused while in flight
+   * - MSHR retirement
+     - The first R beat of a read that waited for a fill comes within 256 cycles with RREADY high
+       of that fill beat and of the R beat of the read ahead of it on its ID
+   * - Maintenance
+     - DONE within 16 cycles a set plus 20,000 cycles, MAINT_STATUS as the model says after DONE is
+       cleared, and for a clean or flush memory holds a value that each line surely in scope had
+       since the start
+   * - Refusals
+     - A start while a command runs sets REFUSED and keeps MAINT_CMD, unless the running command
+       completed just before, in which case the new one must be running. SCOPE 3 is refused.
+   * - Errors
+     - ERROR_STATUS shows exactly the kinds of error seen downstream, ERROR_ADDR names one of the
+       errors taken within four cycles of the first, and ``o_irq`` follows IRQ_ENABLE
+   * - Occupancy after the closing flush
+     - Zero in all 16 partitions
+
+The specification gives no cycle figure from a fill to the R beats it serves, so the bound of the
+MSHR retirement check is the soak's own. The worst wait of a run is recorded in its
+measurements. No partition's minimum occupancy is checked, because maintenance and failed fills
+lower the occupancy of any partition.
+
+Cover points
+~~~~~~~~~~~~
+
+``top.soak.maint_meets`` has a bin for every OP, SCOPE and request kind (demand read, prefetch,
+partial write, full write, stash write, join build). The ports do not show when the walk visits a
+set, so the soak spreads the run of a partition or slice command evenly over the sets from the
+start to DONE and takes a request as meeting the walk when it was in flight in its set's stretch,
+widened by 16 cycles on either side for the time a request spends in the request table and the
+tag pipeline. A write counts as in flight until its B. A line command has its set for the whole
+run. The join bins are filled only on the builds with
+the join partition. ``top.soak.case`` holds the other cases the soak must reach: a way mask or a
+maximum written while a miss of that partition is in flight downstream, a release of the join
+partition (a flush or invalidate of it with join enabled) after join writes with requests
+outstanding, a demand read accepted while the downstream read of a prefetch of its line is in
+flight, a request to a line whose write-back is in flight downstream, both refusals, both error
+kinds, both error bursts and a change of each other setting.
+
+``make test`` hands these points to the testbench summary with ``--require-cover``, which fails the
+summary when any of their bins is empty over the soak runs of the list. The CI seeds also run under
+Verilator, so the coverage target sees the same bins.
+
+Seeds and cases
+~~~~~~~~~~~~~~~
+
+``make test`` runs seeds 1 and 2 on each of the default, lean and small builds. ``make soak
+SEEDS=N`` runs N further seeds on each build, from seed 1001, and fails in the same way. A case
+file ``dv/tests/cases/soak-BUILD-NAME.txt`` holds the seed and the knobs of a run that found a
+fault, one ``name value`` pair a line (the knobs are listed in ``KNOBS`` of the test), and
+``make test`` runs every case file on its build. With ``CRL_SOAK_TRACE=1`` a run writes every
+accepted request and register write, with its cycle, to ``soak_trace.txt`` in its run folder.
