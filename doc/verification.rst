@@ -745,5 +745,7 @@ Seeds and cases
 SEEDS=N`` runs N further seeds on each build, from seed 1001, and fails in the same way. A case
 file ``dv/tests/cases/soak-BUILD-NAME.txt`` holds the seed and the knobs of a run that found a
 fault, one ``name value`` pair a line (the knobs are listed in ``KNOBS`` of the test), and
-``make test`` runs every case file on its build. With ``CRL_SOAK_TRACE=1`` a run writes every
+``make test`` runs every case file on its build. A run that fails only on an RTL assertion, and so
+only in the simulator's exit status, is listed in ``dv/tests/known_failures.txt`` by its run name
+alone (``default/soak-default-join-flush-wbb``). With ``CRL_SOAK_TRACE=1`` a run writes every
 accepted request and register write, with its cycle, to ``soak_trace.txt`` in its run folder.

@@ -55,7 +55,7 @@ SEEDS ?= 10
 SOAK_FIRST_SEED ?= 1001
 SOAK_SEEDS := $(shell seq $(SOAK_FIRST_SEED) $$(($(SOAK_FIRST_SEED) + $(SEEDS) - 1)))
 SOAK_CASES := $(wildcard $(TESTS_DIR)/cases/soak-*.txt)
-SOAK_REQUIRE := --require-cover top.soak.=soak
+SOAK_REQUIRE := --require-cover 'top.soak.=soak-[0-9]+'
 
 define soak_run
 $(BUILD)/tb/$(1)/$(2)/results.xml:

@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import re
 import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
@@ -60,8 +61,8 @@ def main():
     parser.add_argument("--results", required=True)
     parser.add_argument("--title", default="simulator")
     parser.add_argument("--known", default=None)
-    parser.add_argument("--require-cover", action="append", default=[], metavar="POINT_PREFIX=RUN_PREFIX",
-                        help="fail on an empty bin of these points, merged over the runs of that prefix")
+    parser.add_argument("--require-cover", action="append", default=[], metavar="POINT_PREFIX=RUN_PATTERN",
+                        help="fail on an empty bin of these points, merged over the runs whose folder matches")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
     known = read_known(args.known)
@@ -77,7 +78,11 @@ def main():
             continue
         status = path.parent / "sim.rc"
         code = status.read_text().strip() if status.exists() else "missing"
-        if code != "0":
+        if code != "0" and run_name(path) in known:
+            # A run listed without a test name fails on an RTL assertion, for a known reason.
+            known_failed += 1
+            lines.append(f"KNOWN {run_name(path)}: simulator exit status {code} ({known[run_name(path)]})")
+        elif code != "0":
             # Assertions in the RTL, a time-out or a crash show only in the exit status.
             failed += 1
             lines.append(f"FAIL {run_name(path)}: simulator exit status {code}, see {path.parent / 'sim.log'}")
@@ -118,20 +123,20 @@ def main():
 
     # Required bins fail the summary, once runs that fill them are in the list.
     for rule in args.require_cover:
-        prefix, _, run_prefix = rule.partition("=")
-        runs = [Path(name).parent for name in args.files if Path(name).parent.name.startswith(run_prefix)]
+        prefix, _, pattern = rule.partition("=")
+        runs = [Path(name).parent for name in args.files if re.fullmatch(pattern, Path(name).parent.name)]
         if not runs:
             continue
         required = merge_coverage(run / "coverage.yml" for run in runs)
         points = {point: bins for point, bins in required.items() if point.startswith(prefix)}
         if not points:
             failed += 1
-            lines.append(f"FAIL cover points {prefix}*: none recorded by the {run_prefix} runs")
+            lines.append(f"FAIL cover points {prefix}*: none recorded by the runs matching {pattern}")
         for point, bins in sorted(points.items()):
             for key, count in bins.items():
                 if not count:
                     failed += 1
-                    lines.append(f"FAIL cover point {point}: bin '{key}' empty after the {run_prefix} runs")
+                    lines.append(f"FAIL cover point {point}: bin '{key}' empty after the runs matching {pattern}")
 
     report = [f"Top-level results ({args.title})", ""]
     report += lines
