@@ -16,7 +16,7 @@ from crl_env import (FULL_STRB, LINE_BYTES, OKAY, PERIOD_NS, SLVERR, Build, Env,
                      first_difference, random_line_data, random_strobe, to_bytes, to_int, user_bits)
 from crl_maint_model import (OP_CLEAN, OP_FLUSH, OP_INVALIDATE, REG_MAINT_CMD, REG_MAINT_STATUS, REG_MAINT_TARGET,
                              SCOPE_LINE, SCOPE_PARTITION, SCOPE_SLICE, STATUS_BUSY, STATUS_DONE, STATUS_REFUSED,
-                             Command, command_value, target_value)
+                             command_value, target_value)
 from crl_soak_model import SoakImage
 
 REG_STASH_PART = 0x010
@@ -293,7 +293,6 @@ class Soak:
         self.ready_cycles = [0]
         self.requests = []
         self.accept_cycles = []
-        self.outstanding_by_line = defaultdict(list)
         self.last_kind = {}
         self.ar_kind = {}
         self.demand_since_ar = set()
@@ -809,6 +808,8 @@ async def run(dut):
              env.sb.worst_retire, env.sb.checked)
     env.record("soak worst R wait after fill (ready cycles)", env.sb.worst_retire, RETIRE_BOUND,
                env.sb.worst_retire <= RETIRE_BOUND)
+    if soak.trace_file is not None:
+        soak.trace_file.close()
     env.finish()
 
 
