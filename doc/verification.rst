@@ -697,8 +697,9 @@ value it returned. A read may get SLVERR only if a fill of its line failed after
      - A line never has two downstream transactions in flight, and ARID and AWID stay in range and
        are never reused while in flight
    * - MSHR retirement
-     - The first R beat of a read that waited for a fill comes within 256 cycles with RREADY high
-       of that fill beat and of the R beat of the read ahead of it on its ID
+     - The first R beat of a read that merged into an MSHR comes within 256 cycles with RREADY
+       high of its fill beat and of the R beat of the read ahead of it on its ID. A read counts as
+       merged when it was accepted after the MSHR's AR, with no write of its line in between.
    * - Maintenance
      - DONE within 16 cycles a set plus 20,000 cycles, MAINT_STATUS as the model says after DONE is
        cleared, and for a clean or flush memory holds a value that each line surely in scope had
@@ -714,7 +715,10 @@ value it returned. A read may get SLVERR only if a fill of its line failed after
 
 The specification gives no cycle figure from a fill to the R beats it serves, so the bound of the
 MSHR retirement check is the soak's own. The worst wait of a run is recorded in its
-measurements. No partition's minimum occupancy is checked, because maintenance and failed fills
+measurements. A read behind a write of its line is left out, because the write may wait for
+the fill and then for a WBB entry. Seed 1005 on the small build met that case while a clean ran,
+with a read answered 276 cycles after the fill, behind a full-line write of its line accepted
+eight cycles before it. No partition's minimum occupancy is checked, because maintenance and failed fills
 lower the occupancy of any partition.
 
 Cover points

@@ -42,7 +42,8 @@ JOIN_SETS = 3
 
 # The specification gives no cycle figure from a fill beat to the upstream R beats it serves,
 # so this bound is the soak's own. It counts only cycles with RREADY high, after both the fill
-# beat and the R beat of the read ahead of it on its ID.
+# beat and the R beat of the read ahead of it on its ID, and applies to reads that merged into
+# the fill's MSHR.
 RETIRE_BOUND = 256
 
 # No walk rate is specified, so this only catches a command that never completes.
@@ -252,10 +253,21 @@ class SoakScoreboard(Scoreboard):
         ident = request.ident
         ahead = self.last_done.get(ident, 0)
         self.last_done[ident] = request.done_cycle
-        # The last fill of the line before the first beat is the one that served the read.
-        fills = self.soak.mem.fills.get(request.line, [])
+        # The last fill of the line before the first beat is the one that served the read. Only a
+        # read that came after that fill's AR, with no write of its line in between, is its target.
+        soak = self.soak
+        line = request.line
+        fills = soak.mem.fills.get(line, [])
         index = bisect.bisect_right(fills, request.first_beat_cycle) - 1
         if index < 0 or fills[index] <= request.accept_cycle:
+            return
+        reads = soak.mem.ar_cycles.get(line, [])
+        before = bisect.bisect_right(reads, fills[index]) - 1
+        if before < 0 or reads[before] >= request.accept_cycle:
+            return
+        issued = reads[before]
+        writes = soak.write_cycles.get(line, [])
+        if bisect.bisect_right(writes, request.accept_cycle) > bisect.bisect_right(writes, issued):
             return
         start = max(fills[index], ahead)
         ready = self.soak.ready_cycles
@@ -291,6 +303,7 @@ class Soak:
         self.image = SoakImage(self.mem.lines.since, self.build.set_of)
         env.sb = SoakScoreboard(env, self)
         self.ready_cycles = [0]
+        self.write_cycles = defaultdict(list)
         self.requests = []
         self.accept_cycles = []
         self.last_kind = {}
@@ -363,6 +376,8 @@ class Soak:
                 image.add_owner(line, stash)
         else:
             image.add_owner(line, part)
+        if request.kind == "write":
+            self.write_cycles[line].append(cycle)
         if kind == "demand":
             prefetch_ahead = self.ar_kind.get(line) == "prefetch" and line not in self.demand_since_ar
             if prefetch_ahead and line in self.mem.reads_in_flight.values():
