@@ -647,9 +647,10 @@ The soak (``dv/tests/test_soak.py``) puts every feature of the slice to work at 
 build. Six partitions send demand reads, prefetches, full and partial writes, writes with no
 strobe, stash writes, join builds and bursts with AxLEN from 1 to 3 to six sets of one random
 choice of sets, with a few lines scattered over the rest of the slice. Each partition has its own
-lines in those sets, and one request in ten goes to another partition's lines. The memory gives
-every read and every write response its own latency, fails an eighth of the lines' fills at a
-quarter of their reads, and answers one write in fifty with SLVERR. Every 2,500 cycles the soak
+lines in those sets, and one request in ten goes to another partition's lines. A run sends 14,000
+requests, which takes 35,000 to 55,000 cycles. The memory gives every read and every write
+response its own latency, fails a quarter of the fills of an eighth of the ordinary lines, and
+answers one write in fifty with SLVERR. Every 2,500 cycles the soak
 draws new ready and valid gaps for all five channels on both sides, a new latency range and a new
 limit on outstanding requests, from 4 to 40.
 
@@ -718,8 +719,8 @@ MSHR retirement check is the soak's own. The worst wait of a run is recorded in 
 measurements. A read behind a write of its line is left out, because the write may wait for
 the fill and then for a WBB entry. Seed 1005 on the small build met that case while a clean ran,
 with a read answered 276 cycles after the fill, behind a full-line write of its line accepted
-eight cycles before it. No partition's minimum occupancy is checked, because maintenance and failed fills
-lower the occupancy of any partition.
+eight cycles before it. No partition's minimum occupancy is checked, because maintenance and
+failed fills lower the occupancy of any partition.
 
 Cover points
 ~~~~~~~~~~~~
@@ -730,8 +731,7 @@ set, so the soak spreads the run of a partition or slice command evenly over the
 start to DONE and takes a request as meeting the walk when it was in flight in its set's stretch,
 widened by 16 cycles on either side for the time a request spends in the request table and the
 tag pipeline. A write counts as in flight until its B. A line command has its set for the whole
-run. The join bins are filled only on the builds with
-the join partition. ``top.soak.case`` holds the other cases the soak must reach: a way mask or a
+run. The join bins are filled only on the builds with the join partition. ``top.soak.case`` holds the other cases the soak must reach: a way mask or a
 maximum written while a miss of that partition is in flight downstream, a release of the join
 partition (a flush or invalidate of it with join enabled) after join writes with requests
 outstanding, a demand read accepted while the downstream read of a prefetch of its line is in
