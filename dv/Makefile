@@ -89,7 +89,6 @@ soak:
 
 soak-runs: $(SOAK_RUNS)
 
-
 .PHONY: test test-verilator runs verilator-runs coverage
 
 test:
