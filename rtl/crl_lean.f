@@ -9,6 +9,10 @@ crl_ram_1r1w.sv
 crl_wrr_arbiter.sv
 crl_ingress_wake.sv
 crl_ingress_write_queue.sv
+crl_ingress_accept.sv
+crl_ingress_table.sv
+crl_ingress_wait.sv
+crl_ingress_issue.sv
 crl_ingress.sv
 crl_tag_array.sv
 crl_predictor.sv

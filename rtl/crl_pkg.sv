@@ -83,6 +83,14 @@ package crl_pkg;
 
   localparam int unsigned USER_W = $bits(axi_user_t);
 
+  // Address channel request as held in a skid register of the ingress
+  typedef struct packed {
+    axi_id_t          id;
+    line_addr_t       line;
+    logic [LEN_W-1:0] len;
+    axi_user_t        user;
+  } upstream_req_t;
+
   // Write data as held by the request table, MSHR targets and the WBB
   typedef struct packed {
     line_strb_t strb;

@@ -5,7 +5,8 @@ BUILD ?= $(ROOT)/build/unit/ingress
 SEED ?= 1
 RTL_DIR ?= $(ROOT)/rtl
 RTL := $(addprefix $(RTL_DIR)/,crl_pkg.sv crl_ram_1r1w.sv crl_wrr_arbiter.sv \
-	crl_ingress_wake.sv crl_ingress_write_queue.sv crl_ingress.sv)
+	crl_ingress_wake.sv crl_ingress_write_queue.sv crl_ingress_accept.sv \
+	crl_ingress_table.sv crl_ingress_wait.sv crl_ingress_issue.sv crl_ingress.sv)
 
 .PHONY: test clean
 

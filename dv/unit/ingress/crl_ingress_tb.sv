@@ -118,7 +118,19 @@ module crl_ingress_tb;
     int          woken_cycle;
   } expect_t;
 
+  // Address handshakes not yet in the table, at most the one parked in the skid register
+  typedef struct {
+    issue_op_t   op;
+    write_line_t line;
+    logic [AXI_ID_W-1:0] id;
+    logic [LEN_W-1:0] len;
+  } parked_t;
+
   expect_t table_q[TABLE_ENTRIES];
+  parked_t ar_parked[$];
+  parked_t aw_parked[$];
+  int unsigned ar_parked_cycles = 0;
+  int unsigned aw_parked_cycles = 0;
   bit table_busy[TABLE_ENTRIES];
   int unsigned line_order[LINES][$];
   bit in_pipe[TABLE_ENTRIES];
@@ -165,71 +177,104 @@ module crl_ingress_tb;
     if (rst_n) begin
       cycle++;
 
+      if (ar_parked.size() != 0) ar_parked_cycles++;
+      if (aw_parked.size() != 0) aw_parked_cycles++;
+      if (ar_parked.size() != 0 && ar_ready) fail("AR ready while a read is parked");
+      if (aw_parked.size() != 0 && aw_ready) fail("AW ready while a write is parked");
+
       if (ar_valid && ar_ready) begin
+        automatic parked_t request;
         ar_taken = 1'b1;
-        if (!tracker_alloc_valid || tracker_alloc.id != ar_id || tracker_alloc.error != (ar_len != 0))
-          fail("tracker allocation does not match AR");
-        if (ar_len == 0) begin
-          automatic table_idx_t entry = dut.free_index;
-          if (table_busy[entry]) fail("read took a busy entry");
-          table_busy[entry] = 1'b1;
-          table_q[entry].seq = seq;
-          table_q[entry].op = '0;
-          table_q[entry].op.entry = entry;
-          table_q[entry].op.kind = ar_user.prefetch ? REQ_PREFETCH : REQ_READ;
-          table_q[entry].op.join_build = ar_user.join_build;
-          table_q[entry].op.line = ar_addr[ADDR_W-1:OFFSET_W];
-          table_q[entry].op.part = ar_user.part;
-          table_q[entry].op.core = ar_user.core;
-          table_q[entry].op.signature = ar_user.signature;
-          table_q[entry].op.tracker = tracker_free_index;
-          table_q[entry].wait_kind = WAIT_NONE;
-          line_order[line_slot(ar_addr[ADDR_W-1:OFFSET_W])].push_back(seq);
-          seq++;
-        end
-        tracker_free_index <= tracker_free_index + 1'b1;
-      end else if (tracker_alloc_valid) begin
-        fail("tracker allocation without AR");
+        request.op = '0;
+        request.op.kind = ar_user.prefetch ? REQ_PREFETCH : REQ_READ;
+        request.op.join_build = ar_user.join_build;
+        request.op.line = ar_addr[ADDR_W-1:OFFSET_W];
+        request.op.part = ar_user.part;
+        request.op.core = ar_user.core;
+        request.op.signature = ar_user.signature;
+        request.id = ar_id;
+        request.len = ar_len;
+        ar_parked.push_back(request);
       end
 
+      // A read enters the table and the tracker together
+      if (tracker_alloc_valid) begin
+        if (ar_parked.size() == 0) begin
+          fail("tracker allocation without AR");
+        end else begin
+          automatic parked_t request = ar_parked.pop_front();
+          if (tracker_alloc.id != request.id || tracker_alloc.error != (request.len != 0) ||
+              tracker_alloc.len != request.len || tracker_alloc.part != request.op.part)
+            fail("tracker allocation does not match AR");
+          if (request.len == 0) begin
+            automatic table_idx_t entry = dut.free_index;
+            if (table_busy[entry]) fail("read took a busy entry");
+            table_busy[entry] = 1'b1;
+            table_q[entry].seq = seq;
+            table_q[entry].op = request.op;
+            table_q[entry].op.entry = entry;
+            table_q[entry].op.tracker = tracker_free_index;
+            table_q[entry].wait_kind = WAIT_NONE;
+            line_order[line_slot(request.op.line)].push_back(seq);
+            seq++;
+          end
+          tracker_free_index <= tracker_free_index + 1'b1;
+        end
+      end
+      if (ar_parked.size() > 1) fail("more than one read held at the port");
+
       if (aw_valid && aw_ready) begin
-        automatic write_line_t line;
-        aw_taken  = 1'b1;
-        line.data = {16{$urandom()}};
+        automatic parked_t request;
+        aw_taken = 1'b1;
+        request.line.data = {16{$urandom()}};
         case ($urandom_range(
             3
         ))
-          0: line.strb = '1;
-          1: line.strb = '0;
-          default: line.strb = {$urandom(), $urandom()};
+          0: request.line.strb = '1;
+          1: request.line.strb = '0;
+          default: request.line.strb = {$urandom(), $urandom()};
         endcase
         for (int beat = 0; beat <= int'(aw_len); beat++) begin
-          w_queue.push_back(line);
+          w_queue.push_back(request.line);
           w_last_queue.push_back(beat == int'(aw_len));
         end
         b_queue.push_back({aw_id, (aw_len != 0) ? RESP_SLVERR : RESP_OKAY});
-        if (aw_len == 0) begin
-          automatic table_idx_t entry = dut.free_index;
-          if (table_busy[entry]) fail("write took a busy entry");
-          table_busy[entry] = 1'b1;
-          table_q[entry].seq = seq;
-          table_q[entry].op = '0;
-          table_q[entry].op.entry = entry;
-          table_q[entry].op.kind = REQ_WRITE;
-          table_q[entry].op.full_line = &line.strb;
-          table_q[entry].op.no_strobe = ~|line.strb;
-          table_q[entry].op.stash = aw_user.stash;
-          table_q[entry].op.join_build = aw_user.join_build;
-          table_q[entry].op.line = aw_addr[ADDR_W-1:OFFSET_W];
-          table_q[entry].op.part = aw_user.part;
-          table_q[entry].op.core = aw_user.core;
-          table_q[entry].op.signature = aw_user.signature;
-          table_q[entry].line = line;
-          table_q[entry].wait_kind = WAIT_NONE;
-          line_order[line_slot(aw_addr[ADDR_W-1:OFFSET_W])].push_back(seq);
-          seq++;
+        request.op = '0;
+        request.op.kind = REQ_WRITE;
+        request.op.full_line = &request.line.strb;
+        request.op.no_strobe = ~|request.line.strb;
+        request.op.stash = aw_user.stash;
+        request.op.join_build = aw_user.join_build;
+        request.op.line = aw_addr[ADDR_W-1:OFFSET_W];
+        request.op.part = aw_user.part;
+        request.op.core = aw_user.core;
+        request.op.signature = aw_user.signature;
+        request.id = aw_id;
+        request.len = aw_len;
+        aw_parked.push_back(request);
+      end
+
+      // A write enters the table and the write queue together
+      if (dut.take_aw) begin
+        if (aw_parked.size() == 0) begin
+          fail("write queue push without AW");
+        end else begin
+          automatic parked_t request = aw_parked.pop_front();
+          if (request.len == 0) begin
+            automatic table_idx_t entry = dut.free_index;
+            if (table_busy[entry]) fail("write took a busy entry");
+            table_busy[entry] = 1'b1;
+            table_q[entry].seq = seq;
+            table_q[entry].op = request.op;
+            table_q[entry].op.entry = entry;
+            table_q[entry].line = request.line;
+            table_q[entry].wait_kind = WAIT_NONE;
+            line_order[line_slot(request.op.line)].push_back(seq);
+            seq++;
+          end
         end
       end
+      if (aw_parked.size() > 1) fail("more than one write held at the port");
 
       if (w_valid && w_ready) begin
         w_taken = 1'b1;
@@ -394,9 +439,13 @@ module crl_ingress_tb;
 
     if (seq != finished) fail($sformatf("%0d of %0d requests never finished", seq - finished, seq));
     if (b_queue.size() != 0) fail($sformatf("%0d B responses missing", b_queue.size()));
-    if (dut.valid_r != '0) fail("table not empty after drain");
+    if (ar_parked.size() != 0 || aw_parked.size() != 0) fail("requests left at the port");
+    if (ar_parked_cycles == 0 || aw_parked_cycles == 0) fail("no request waited in a skid register");
+    if (dut.u_table.valid_r != '0) fail("table not empty after drain");
     $display("requests %0d finished %0d replays %0d waits woken %0d B %0d", seq, finished, replays,
              woken_waits, b_count);
+    $display("cycles with a parked read %0d, with a parked write %0d", ar_parked_cycles,
+             aw_parked_cycles);
     $display("issues per partition 0..3: %0d %0d %0d %0d", issues_per_part[0], issues_per_part[1],
              issues_per_part[2], issues_per_part[3]);
     if (errors != 0 || seq < 1000) begin

@@ -1,0 +1,105 @@
+// Issue of the request table. A weighted round-robin arbiter picks one partition among those
+// with an eligible entry, and that partition's oldest eligible entry goes into the issue register
+// in a granted cycle. The oldest entry of every partition is found from the per-partition age
+// matrix in parallel with the arbiter, so the age compare stays off the arbiter's path.
+module crl_ingress_issue
+  import crl_pkg::*;
+#(
+    parameter int unsigned ENTRIES = TABLE_ENTRIES
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic [PARTS-1:0][3:0] i_weight,
+
+    // Table state
+    input logic      [ENTRIES-1:0]              i_eligible,
+    input logic      [ENTRIES-1:0][  PARTS-1:0] i_part_onehot,
+    input logic      [ENTRIES-1:0][ENTRIES-1:0] i_older_same,
+    input issue_op_t [ENTRIES-1:0]              i_op,
+
+    // Grant from the tag pipeline and the entry that takes it
+    input  logic               i_grant,
+    output logic               o_issue,
+    output logic [ENTRIES-1:0] o_pick,
+
+    // Issue register
+    output logic      o_issue_valid,
+    output issue_op_t o_issue_op
+);
+
+  logic      [  PARTS-1:0][ENTRIES-1:0] part_members;
+  logic      [  PARTS-1:0]              part_request;
+  logic      [  PARTS-1:0]              part_grant;
+  logic      [ENTRIES-1:0]              part_oldest;
+  logic      [ENTRIES-1:0]              pick;
+  logic                                 issue;
+  issue_op_t                            issue_op;
+  logic                                 issue_valid_r;
+  issue_op_t                            issue_op_r;
+
+  // Eligible entries of each partition, through the one-hot partition copy
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        part_members[p][i] = i_part_onehot[i][p];
+      end
+      part_request[p] = (i_eligible & part_members[p]) != '0;
+    end
+  end
+
+  assign issue = i_grant && (i_eligible != '0);
+
+  crl_wrr_arbiter #(
+      .REQUESTERS(PARTS),
+      .WEIGHT_W  (4)
+  ) u_arbiter (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(part_request),
+      .i_weight (i_weight),
+      .i_advance(issue),
+      .o_grant  (part_grant)
+  );
+
+  // Oldest eligible entry of the granted partition
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      part_oldest[i] = i_eligible[i] && ((i_eligible & i_older_same[i]) == '0);
+      pick[i] = part_oldest[i] && ((i_part_onehot[i] & part_grant) != '0);
+    end
+    issue_op = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      issue_op |= i_op[i] & {$bits(issue_op_t) {pick[i]}};
+    end
+  end
+
+  assign o_issue = issue;
+  assign o_pick = pick;
+  assign o_issue_valid = issue_valid_r;
+  assign o_issue_op = issue_op_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_valid_r <= 1'b0;
+    end else begin
+      issue_valid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      issue_op_r <= issue_op;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_issue_after_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue_valid |-> $past(i_grant));
+  a_issue_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> $onehot(pick));
+  a_pick_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick & ~i_eligible) == '0);
+`endif
+
+endmodule
