@@ -309,14 +309,17 @@ a reset has to be flushed to memory first.
 
 While ``i_rst_n`` is low, no port accepts a transfer. AWREADY, WREADY, ARREADY, RREADY, BREADY and
 PREADY are low, and BVALID, RVALID, AWVALID, WVALID and ARVALID are low. The throttle strobe and the
-interrupt are low.
+interrupt are low. The upstream readies are low already in the cycle in which ``i_rst_n`` first
+goes low, so no upstream transfer completes on the edge that samples the reset. A request waiting in
+a skid register (see Requests) is discarded by the reset like every other transaction in flight.
 
 After reset the slice clears its tag and state arrays, and the predictor counters, in an init walk.
 The walk takes SETS cycles (2,048 at full size), or 2,048 cycles in a smaller build with the
-predictor, because the 16,384 counters are cleared eight a cycle. The upstream AW, W and AR channels stay not ready and the downstream channels stay idle until
-the walk has ended, and STATUS.INIT_DONE is then set. A request that is held valid from the first
-cycle after reset is accepted in the first cycle the channel becomes ready and is handled exactly
-like any later one. From then on the slice behaves as an empty cache. The registers work from the
+predictor, because the 16,384 counters are cleared eight a cycle. The upstream AW, W and AR channels
+stay not ready and the downstream channels stay idle until the walk has ended, and STATUS.INIT_DONE
+is then set. ARREADY and AWREADY rise one cycle after the walk has ended. A request that is held
+valid from the first cycle after reset is accepted in the first cycle the channel becomes ready and
+is handled exactly like any later one. From then on the slice behaves as an empty cache. The registers work from the
 first cycle after reset, during the walk as well.
 
 Requests
@@ -344,11 +347,37 @@ whatever ARSIZE says. A write carries one beat of data with byte strobes. The re
    * - empty write
      - AW with no strobe set. It gets OKAY on B and has no other effect.
 
-The AR and AW channels share one acceptance slot per cycle. When both are valid they are accepted in
-turn. The order of acceptance (the AR or AW handshake) is the order in which the slice serializes
-requests to one line, so a read accepted after a write to its line returns that write's data even
-when the write's W beat arrives later. WREADY is only given for a write whose AW has already been
-accepted, and the W beats follow the AW order as AXI4 requires.
+ARREADY, AWREADY and WREADY are driven from registers and gated only by ``i_rst_n``, so no other
+input of the slice reaches an output in the same cycle. An accepted AR or AW request goes into the
+request table, and the two channels share one place in it per cycle. When requests wait on both
+channels they enter in turn. A request enters the table only if its partition may take a table
+entry and, for a read, a read tracker entry (see Outstanding requests). A burst with AxLEN other
+than zero takes no table entry, but it uses the same place in the cycle it enters.
+
+Each address channel has a one-entry skid register behind its ready. A request that can enter the
+table in its handshake cycle passes the skid register by, so it is not delayed at all. A request
+that cannot enter waits in the skid register. Its channel's ready is then low from the next cycle
+on, and rises again in the cycle after the request has entered the table. A request waiting on one
+channel never holds up the other channel.
+
+The order in which requests enter the table is the order in which the slice serializes requests to
+one line, so a read that enters after a write to its line returns that write's data even when the
+write's W beat arrives later. On one channel this is the handshake order. Between the channels the
+order is free for requests whose handshakes are close together, and it is fixed as follows.
+
+* A request accepted in a cycle where the other channel's ready is high enters after every request
+  accepted earlier on the other channel.
+* A read and a write accepted in the same cycle enter in either order.
+* A request accepted while the other channel holds a request in its skid register (its ready is
+  low) may enter before or after that request.
+
+For example, a write to line A accepted in cycle 10 that must wait for its partition holds AWREADY
+low. A read of A accepted in cycle 11 enters the table at once, before the write, and returns the
+data that A held before the write.
+
+WREADY is given only for a write whose AW has entered the request table, and the W beats follow
+the AW order as AXI4 requires. While an AW waits in its skid register, WREADY stays low for its
+beat even when the beat is already on the bus.
 
 Writes are posted. The B response is sent once the AW and its W beat are both in the slice, and B
 responses come back in acceptance order across all IDs.
@@ -501,8 +530,9 @@ Ordering
 
 The slice keeps these orders, and no others may be relied on.
 
-* Requests to one line take effect in acceptance order. Every read returns the data of the latest
-  write to its line accepted before it, merged over the line's earlier value.
+* Requests to one line take effect in the order they enter the request table (see Requests), which
+  on one channel is the acceptance order. Every read returns the data of the latest write to its
+  line that entered the table before it, merged over the line's earlier value.
 * Reads with the same ID return in acceptance order, prefetches and error responses included.
   Reads with different IDs return in any order, and a hit can pass an older miss.
 * B responses return in acceptance order, whatever their IDs.
@@ -559,15 +589,16 @@ or one resource. The outcome is fixed by the rules above unless the table says t
 Outstanding requests
 ~~~~~~~~~~~~~~~~~~~~
 
-Accepted requests wait in a 32-entry request table until the tag pipeline has given them a final
-outcome. A partition may take an entry when it holds none, or when the free entries outnumber the
-partitions that hold none. Outstanding reads also hold one of 128 read tracker entries from
-acceptance until their last R beat. A partition may take a tracker entry when it holds fewer than
+Requests wait in a 32-entry request table from the cycle they enter it until the tag pipeline has
+given them a final outcome. A partition may take an entry when it holds none, or when the free entries outnumber the
+partitions that hold none. Outstanding reads also hold one of 128 read tracker entries from the
+cycle they enter the table until their last R beat. A partition may take a tracker entry when it holds fewer than
 four, or when the free entries outnumber the other partitions' unused guarantees (four minus what
 each holds, where positive).
 
-The upstream port is one AXI channel pair. A request that cannot be accepted holds ARREADY or
-AWREADY low, and so holds up the requests behind it on that channel, whatever their partitions.
+The upstream port is one AXI channel pair. A request that cannot enter the table waits in its
+channel's skid register and holds ARREADY or AWREADY low, and so holds up the requests behind it on
+that channel, whatever their partitions.
 A request is only refused when its own partition has used its share, so the wait lasts until one of
 that partition's own requests has progressed.
 

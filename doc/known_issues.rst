@@ -95,11 +95,12 @@ Design weaknesses
 - A maintenance write-back has no claim on a freed WBB entry, so other partitions' evictions, with
   B responses timed against the walk, can take every freed entry before the walk's op reaches T3
   (review case MR-4). No test shows it.
-- ARREADY and AWREADY depend combinationally on the partition field of the request on offer,
-  because both channels share one acceptance slot and the table share rule depends on the
-  partition.
+- A maintenance command waits only for the writes that are in the request table at its start. A
+  write whose AW waits in its skid register at the MAINT_CMD access phase is not waited for, so it
+  meets the walk like a later write, although the Interface specification (under Maintenance
+  operations) counts it as accepted before the command. It needs an AW whose partition has used its
+  table share at that moment. No test shows it.
 - The maintenance engine keeps one op in flight, so a walk takes at least five cycles a set, about
   10,000 cycles for the whole slice at full size.
-- ``crl_ingress.sv`` is past the 600 lines of logic at which a module should be split.
 - At the 256-set size, Verilator ``-Wall`` warns of unused upper bits of the bank RAM address in
   ``crl_bank``. ``make lint`` covers the two shipped builds, which are clean.

@@ -39,8 +39,9 @@ Units
      - job
    * - ingress
      - ``crl_ingress``
-     - AR and AW acceptance, 32-entry request table in per-partition queues, write data, B responses,
-       same-line dependencies, weighted round-robin issue, replay waits
+     - AR and AW acceptance behind registered readies and skid registers, 32-entry request table in
+       per-partition queues, write data, B responses, same-line dependencies, weighted round-robin
+       issue, replay waits
    * - tag pipeline
      - ``crl_tag_pipe``
      - init walk, tag and state RAMs, lookups, victim choice, outcome, occupancy and statistics,

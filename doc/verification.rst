@@ -429,7 +429,7 @@ from the ports of a correct design, and points that Verilator does not count alt
    * - Every ```ifndef SYNTHESIS`` region
      - Assertions, and the shadow logic that only feeds them, are left out of synthesis. Verilator
        also gives the body of a property with ``$stable`` a line point that it never counts.
-   * - ``crl_ingress.sv``, ``default`` arm of the wait kind ``case``
+   * - ``crl_ingress_wait.sv``, ``default`` arm of the wait kind ``case``
      - The wait kind is a 3-bit enum with all eight values listed.
    * - ``crl_regs.sv``, ``default`` arm of the partition register write
      - A write to a reserved partition word gets PSLVERR and never reaches the write.

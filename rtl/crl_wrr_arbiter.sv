@@ -21,7 +21,8 @@ module crl_wrr_arbiter #(
   logic                  keep;
   logic [REQUESTERS-1:0] above_holder;
   logic [REQUESTERS-1:0] above;
-  logic [REQUESTERS-1:0] pool;
+  logic [REQUESTERS-1:0] first_above;
+  logic [REQUESTERS-1:0] first_any;
   logic [REQUESTERS-1:0] next_grant;
 
   // Run length, from registers only
@@ -39,16 +40,18 @@ module crl_wrr_arbiter #(
 
   assign keep = ((i_request & holder_r) != '0) && under_weight;
 
-  // Next requester after the holder, found with a flat priority mask
+  // Next requester after the holder, found with flat priority masks. The first requester above
+  // the holder and the first one overall are found side by side, and the wrap only selects.
   always_comb begin
     for (int i = 0; i < REQUESTERS; i++) begin
       above_holder[i] = (holder_r & ((REQUESTERS'(1) << i) - REQUESTERS'(1))) != '0;
     end
     above = i_request & above_holder;
-    pool  = (above != '0) ? above : i_request;
     for (int i = 0; i < REQUESTERS; i++) begin
-      next_grant[i] = pool[i] && ((pool & ((REQUESTERS'(1) << i) - REQUESTERS'(1))) == '0);
+      first_above[i] = above[i] && ((above & ((REQUESTERS'(1) << i) - REQUESTERS'(1))) == '0);
+      first_any[i] = i_request[i] && ((i_request & ((REQUESTERS'(1) << i) - REQUESTERS'(1))) == '0);
     end
+    next_grant = (above != '0) ? first_above : first_any;
   end
 
   assign o_grant = keep ? holder_r : next_grant;

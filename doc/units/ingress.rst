@@ -1,9 +1,9 @@
 Ingress
 -------
 
-The ingress unit (``crl_ingress``) is where upstream requests enter the slice. It accepts AR and AW transfers into a shared 32-entry request table, keeps the write data of each entry in a small RAM, and hands one entry per granted cycle to the tag pipeline. An entry stays in the table until the tag pipeline reports a final outcome for it at T3. Until then it is either queued, in the pipeline or asleep after a replay, so the table is also where replayed requests wait.
+The ingress unit (``crl_ingress``) is where upstream requests enter the slice. It accepts AR and AW transfers behind registered readies and takes them into a shared 32-entry request table, keeps the write data of each entry in a small RAM, and hands one entry per granted cycle to the tag pipeline. An entry stays in the table until the tag pipeline reports a final outcome for it at T3. Until then it is either queued, in the pipeline or asleep after a replay, so the table is also where replayed requests wait.
 
-The unit is split into four modules:
+The unit is split into these modules:
 
 .. list-table::
    :header-rows: 1
@@ -12,7 +12,15 @@ The unit is split into four modules:
    * - Module
      - Contents
    * - ``crl_ingress``
-     - Acceptance, request table, hazard check, issue and replay handling
+     - Connects the parts below, and holds the write data RAM
+   * - ``crl_ingress_accept``
+     - Registered readies, the skid registers and the choice of the channel that enters the table
+   * - ``crl_ingress_table``
+     - Request table, age matrices, partition counts, same-line dependencies and the registered T3 result
+   * - ``crl_ingress_wait``
+     - Wait kind of every replayed entry, the registered wake events and the wake decision
+   * - ``crl_ingress_issue``
+     - Partition requests, the arbiter, the oldest-entry pick and the issue register
    * - ``crl_ingress_write_queue``
      - Accepted writes in AW order, matched to W beats and answered on B
    * - ``crl_ingress_wake``
@@ -23,17 +31,23 @@ The unit is split into four modules:
 Acceptance
 ~~~~~~~~~~
 
-AR and AW share one acceptance slot per cycle. When both can be taken they alternate, and when only one can be taken it gets the slot, so a read held up by its own partition never blocks a write and the other way round. Nothing is accepted while reset is asserted or before the init walk has finished.
+ARREADY and AWREADY are registers, and the port sees them ANDed with ``i_rst_n``. The AND matters in the cycle in which reset first goes low. The ready register still holds its old value then, and without the AND a request could be handshaken on the edge that resets the slice and be lost. WREADY is made from the write queue pointers and ``i_rst_n`` only. No upstream input therefore reaches an upstream output in the same cycle.
 
-A request is taken only if it fits:
+Each address channel has a one-entry skid register. In every cycle the request of a channel is the one in its skid register if there is one, and otherwise the one being handshaken. Both requests go to the table, and one of them enters in that cycle:
 
 * A read needs ``i_tracker_part_ok`` for its partition (AxUSER[3:0]) and a request table entry for that partition.
-* A write needs a request table entry for its partition and room in the write queue (32 writes between AW acceptance and their B).
+* A write needs a request table entry for its partition and room in the write queue (32 writes between entering the table and their B).
 * A burst with AxLEN other than zero takes no table entry. A read burst still takes a read tracker entry with the error flag set, and the response unit answers it with AxLEN+1 SLVERR beats. A write burst only needs room in the write queue. All its W beats are absorbed, and it gets one SLVERR B in its place among the writes.
 
-Every accepted read, including an error burst, drives ``o_tracker_alloc_valid`` with its ID, partition, error flag and AxLEN, and the entry keeps ``i_tracker_free_index`` as its tracker.
+When both requests fit they enter in turn, and when only one fits it enters, so a request held up by its own partition never blocks the other channel. A handshaken request that does not enter is written into its skid register, and the ready register is loaded with the inverse of the next skid valid bit. The ready is therefore low from the cycle after the handshake until the cycle after the parked request enters. A request that enters in its handshake cycle passes the skid register by, which keeps the hit latency at 9 cycles and the acceptance rate at one request per cycle.
 
-Note that ARREADY and AWREADY are combinational from the address channel inputs. They depend on the partition field of the presented request and on the valid of the other channel, and we keep it that way on purpose. A registered ready would have to promise the single acceptance slot to one channel a cycle ahead, before it is known which channel has a request or which partition it names, so it would either lose a cycle whenever the guess is wrong or accept a request that the table can't take. To keep the path short, the per-partition "may take" flags come from registers only, so the inputs pass through a 16:1 mux of flags and the slot choice and nothing else.
+Say both channels present a request to a partition with room in every cycle. In cycle 1 both are handshaken, the read enters and the write is parked. In cycle 2 AWREADY is low, the parked write enters, and the next read is parked. In cycle 3 the parked read enters and the next write is parked, and so on. One request enters the table in every cycle, and each channel is ready every other cycle.
+
+The ready registers load only after ``i_init_done``, so they rise in the cycle after the init walk ends. Nothing enters the table while reset is asserted or before the walk has ended.
+
+Every read that enters, including an error burst, drives ``o_tracker_alloc_valid`` with its ID, partition, error flag and AxLEN, and the entry keeps ``i_tracker_free_index`` as its tracker. A write enters the write queue in the same cycle as the table, so WREADY is never given for an AW that waits in its skid register.
+
+The per-partition "may take" flags come from registers, and the fields of an AR and an AW request are built apart, so the choice of the channel, which depends on the inputs, steers only the last mux in front of the table registers.
 
 Request table
 ~~~~~~~~~~~~~
@@ -63,7 +77,7 @@ Each entry holds the issue fields of its request (``issue_op_t``), a one-hot cop
    * - wait kind, wait index
      - The event a replayed entry sleeps on (WAIT_NONE when awake)
 
-An entry is eligible when it is valid, has its data, has no dependency, is not in the pipeline and is awake. All of these but the pipeline bit are kept in one registered flag per entry, loaded from the next state, so the issue path starts from two registers per entry.
+An entry is eligible when it is valid, has its data, has no dependency, is not in the pipeline and is awake. The eligible bit of every entry is a register of its own, loaded from the next state together with the issue pick of the cycle, so the issue path starts from one register per entry. A second flag holds all of these but the pipeline bit.
 
 The payload fields, the partition copy and the age row and column of the lowest free entry are written in every cycle, whether a request is taken or not. Only valid entries read them, and the acceptance, which depends on the address channel inputs, then steers only the last mux in front of these registers. The fields of an AR and an AW request, and their same-line hazard, are built apart for the same reason. The control bits follow the same rule. The next valid, data, dependency, wait and issue-eligibility bits of every entry are first worked out as if nothing were accepted, and the tail bits and the spare count step are prepared once for an AR and once for an AW, so the slot choice only selects the result for the lowest free entry.
 
@@ -72,7 +86,7 @@ Everything that asks which partition an entry belongs to uses the one-hot copy, 
 Write data and B
 ~~~~~~~~~~~~~~~~
 
-Each entry owns one line of a 32 x 576 RAM (``write_line_t``, data and strobes). The write queue keeps accepted writes in AW order, and WREADY is high only while an accepted AW waits for its data. Because W beats arrive in AW order, the head of the queue names the table entry that the next beat belongs to. The beat is written whole into that entry's line, and the entry's ``full_line`` and ``no_strobe`` flags are set from the strobes.
+Each entry owns one line of a 32 x 576 RAM (``write_line_t``, data and strobes). The write queue keeps the writes in the order they entered the table, which is the AW order, and WREADY is high only while a write in the queue waits for its data. Because W beats arrive in AW order, the head of the queue names the table entry that the next beat belongs to. The beat is written whole into that entry's line, and the entry's ``full_line`` and ``no_strobe`` flags are set from the strobes.
 
 Writes are posted. A B with OKAY is sent, in acceptance order, as soon as the AW and its W beat are both in the slice. The B does not wait for the write to pass the tag pipeline, because every later request to that line is ordered behind it by the hazard check.
 
@@ -94,7 +108,7 @@ A weighted round-robin arbiter picks one partition among those with an eligible 
 
 An entry is issued only in a cycle where ``i_grant`` is high. The chosen fields go into the issue register, so ``o_issue_valid`` and ``o_issue_op`` are valid for exactly one cycle, the cycle after the grant. The arbiter only advances when an entry is actually issued.
 
-The whole issue decision fits in the grant cycle. From the entry state registers it runs through the eligible bits, the partition requests, the arbiter, the pick (the oldest eligible entry of a partition whose grant bit matches its one-hot copy) and a 32-way AND-OR of the entry fields into the issue register. The arbiter holds its current partition one-hot and finds the next one with a flat priority mask, so it contains no adder or decoder on the request path.
+The whole issue decision fits in the grant cycle. From the eligible registers it runs through the partition requests, the arbiter, the pick (the oldest eligible entry of a partition whose grant bit matches its one-hot copy) and a 32-way AND-OR of the entry fields into the issue register. The arbiter holds its current partition one-hot and finds the first requester above it and the first requester overall side by side with flat priority masks, so it contains no adder or decoder on the request path and the wrap only selects between the two.
 
 T3 results and replay
 ~~~~~~~~~~~~~~~~~~~~~
@@ -135,11 +149,13 @@ Assertions
 
 The modules carry concurrent assertions for the invariants that the rest of the slice relies on:
 
-* Only one of AR and AW is taken per cycle, and neither is ready before the init walk finishes.
-* The partition counts add up to the number of valid entries, a new entry never lands on a valid one, and the spare count equals the free entries minus the empty partitions (which also means it never goes below zero).
+* Only one of AR and AW enters the table per cycle, and neither ready is high before the init walk finishes or while reset is asserted.
+* A parked request holds its channel's ready low and stays unchanged until it enters the table. Every handshake enters the table exactly once, checked by counting handshakes against entries for each channel.
+* The partition counts add up to the number of valid entries, a new entry never lands on a valid one or in a partition that may not take it, and the spare count equals the free entries minus the empty partitions (which also means it never goes below zero).
 * The one-hot partition copy of every valid entry matches its partition field.
 * At most one entry of a line has the tail bit, and every dependency names a valid, older entry of the same line.
-* Every T3 result names a valid entry that is in the pipeline, and a done entry has no dependency.
+* The eligible register matches the state bits it is made from, and a picked entry is eligible.
+* Every T3 result names a valid entry that is in the pipeline, and a done entry has no dependency. A free entry is never asleep.
 * The issue register is loaded only after a grant, and a write data read names an issued entry whose data has arrived.
 * B is held stable while BREADY is low, and WLAST matches the last beat of each burst.
 * ``i_mshr_freed`` has at most one bit set per cycle.
@@ -147,4 +163,4 @@ The modules carry concurrent assertions for the invariants that the rest of the 
 Unit testbench
 ~~~~~~~~~~~~~~
 
-``dv/unit/ingress`` holds a short random testbench that runs under Verilator with assertions on (``make -C dv/unit/ingress test``). It drives AR, AW and W with random backpressure over six lines and four partitions, with some error bursts, and models the tag pipeline as a four-cycle delay that replays 40% of its ops with random wait kinds while the wake vectors fire at random. It checks the issued fields against the accepted requests, the write data seen at T3, B order and responses, that no two ops of one line are in the pipeline together, that the ops of a line finish in acceptance order, and that an entry asleep on an index event issues only after that event. At the end every request must have finished and the table must be empty. The issue share under the partition weights and the capacity wake order are not checked by this testbench.
+``dv/unit/ingress`` holds a short random testbench that runs under Verilator with assertions on (``make -C dv/unit/ingress test``). It drives AR, AW and W with random backpressure over six lines and four partitions, with some error bursts, and models the tag pipeline as a four-cycle delay that replays 40% of its ops with random wait kinds while the wake vectors fire at random. It follows every handshake to the cycle its request enters the table, and checks that at most one request per channel is held at the port, that a channel with a parked request is not ready, and that requests did wait in the skid registers during the run. It checks the tracker allocation against the AR, the issued fields against the accepted requests, the write data seen at T3, B order and responses, that no two ops of one line are in the pipeline together, that the ops of a line finish in the order they entered the table, and that an entry asleep on an index event issues only after that event. At the end every request must have finished and the table must be empty. The issue share under the partition weights and the capacity wake order are not checked by this testbench.

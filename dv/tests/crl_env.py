@@ -171,6 +171,7 @@ class Request:
         self.strb = strb
         self.done = Event()
         self.accept_cycle = None
+        self.enter_cycle = None
         self.done_cycle = None
         self.first_beat_cycle = None
         self.beats = []
@@ -422,7 +423,8 @@ class Scoreboard:
         self.write_count = 0
 
     def outstanding(self):
-        return len(self.writes) + sum(len(queue) for queue in self.reads.values())
+        parked = sum(1 for request in self.env.parked.values() if request is not None)
+        return parked + len(self.writes) + sum(len(queue) for queue in self.reads.values())
 
     def clear(self):
         self.reads.clear()
@@ -557,6 +559,8 @@ class Env:
         }
         self.up_ar_log = []
         self.up_aw_log = []
+        # Handshakes whose request has not been seen to enter the request table yet
+        self.parked = {"ar": None, "aw": None}
 
     # Failure reporting
     def fail(self, message):
@@ -589,6 +593,7 @@ class Env:
         self.up.clear()
         self.mem.clear()
         self.sb.clear()
+        self.parked = {"ar": None, "aw": None}
         if self.model is not None:
             self.model.reset(memory=dict(self.mem.lines))
         self.init_done_cycle = None
@@ -646,26 +651,44 @@ class Env:
             self.cycle += 1
             if self.reset_signal.value != 1:
                 continue
-            ar = h["s_axi_arvalid"].value == 1 and h["s_axi_arready"].value == 1
-            aw = h["s_axi_awvalid"].value == 1 and h["s_axi_awready"].value == 1
-            if ar and aw:
-                self.fail("AR and AW accepted in one cycle")
+            ar_ready = h["s_axi_arready"].value == 1
+            aw_ready = h["s_axi_awready"].value == 1
+            ar = h["s_axi_arvalid"].value == 1 and ar_ready
+            aw = h["s_axi_awvalid"].value == 1 and aw_ready
             if (ar or aw or h["s_axi_wready"].value == 1) and self.init_done_cycle is None:
                 if ar or aw:
                     self.init_done_cycle = self.cycle
+            # A request enters the request table in the cycle before its channel is ready again,
+            # which is its handshake cycle unless it waited in the skid register. The line order
+            # and the model follow the order of entry.
+            entered = []
+            for channel, ready in (("ar", ar_ready), ("aw", aw_ready)):
+                if self.parked[channel] is not None and ready:
+                    entered.append((channel, self.parked[channel]))
+                    self.parked[channel] = None
+            if len(entered) > 1:
+                self.fail("an AR and an AW request entered the request table in one cycle")
+            for channel, request in entered:
+                request.enter_cycle = self.cycle - 1
+                if channel == "ar":
+                    self.sb.on_read(request, request.accept_cycle)
+                else:
+                    self.sb.on_write(request, request.accept_cycle)
             if ar:
                 request = self.up.sent_reads.popleft()
                 seen = int(self.dut.s_axi_araddr.value)
                 if seen != request.addr:
                     self.fail(f"AR handshake with address {seen:#x}, driver sent {request.addr:#x}")
+                request.accept_cycle = self.cycle
+                self.parked["ar"] = request
                 self.up_ar_log.append(self.cycle)
                 self.progress += 1
-                self.sb.on_read(request, self.cycle)
             if aw:
                 request = self.up.sent_writes.popleft()
+                request.accept_cycle = self.cycle
+                self.parked["aw"] = request
                 self.up_aw_log.append(self.cycle)
                 self.progress += 1
-                self.sb.on_write(request, self.cycle)
             if h["m_axi_rvalid"].value == 1 and h["m_axi_rready"].value == 1:
                 self.progress += 1
                 self.mem.on_fill_beat(self.cycle, int(h["m_axi_rid"].value))

@@ -589,10 +589,14 @@ async def test_dr8_tracker_share(dut):
         env.fail(f"partition 2 reads not accepted while partition 1 holds its tracker share of {share}")
     crl_cov.sample_partition("DR-8 tracker share")
 
-    # One more read of partition 1 is over its share and must wait for its own R beats.
+    # One more read of partition 1 is over its share and must wait for its own R beats. It waits
+    # in the AR skid register, so the read behind it is not accepted.
     over = env.up.read(lines[0], 12, reader)
-    if await wait_accepted(env, [over], 100):
+    behind = env.up.read(lines[1], 13, reader)
+    if await wait_accepted(env, [over, behind], 100):
         env.fail(f"partition 1 read accepted beyond its tracker share of {share}")
+    if over.enter_cycle is not None:
+        env.fail(f"partition 1 read entered the request table beyond its tracker share of {share}")
     env.up.r.pause = False
     await settle(env)
     env.finish()
