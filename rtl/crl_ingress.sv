@@ -79,6 +79,12 @@ module crl_ingress
   // Acceptance
   upstream_req_t                                 ar_req;
   upstream_req_t                                 aw_req;
+  logic                                          ar_parked;
+  logic                                          aw_parked;
+  line_addr_t                                    ar_parked_line;
+  line_addr_t                                    aw_parked_line;
+  line_addr_t                                    ar_port_line;
+  line_addr_t                                    aw_port_line;
   logic                                          take_ar;
   logic                                          take_aw;
   logic          [       PARTS-1:0]              may_take;
@@ -133,6 +139,12 @@ module crl_ingress
       .i_queue_room         (queue_room),
       .o_ar_req             (ar_req),
       .o_aw_req             (aw_req),
+      .o_ar_parked          (ar_parked),
+      .o_aw_parked          (aw_parked),
+      .o_ar_parked_line     (ar_parked_line),
+      .o_aw_parked_line     (aw_parked_line),
+      .o_ar_port_line       (ar_port_line),
+      .o_aw_port_line       (aw_port_line),
       .o_take_ar            (take_ar),
       .o_take_aw            (take_aw),
       .o_tracker_alloc_valid(o_tracker_alloc_valid),
@@ -146,6 +158,12 @@ module crl_ingress
       .i_rst_n             (i_rst_n),
       .i_ar_req            (ar_req),
       .i_aw_req            (aw_req),
+      .i_ar_parked         (ar_parked),
+      .i_aw_parked         (aw_parked),
+      .i_ar_parked_line    (ar_parked_line),
+      .i_aw_parked_line    (aw_parked_line),
+      .i_ar_port_line      (ar_port_line),
+      .i_aw_port_line      (aw_port_line),
       .i_take_ar           (take_ar),
       .i_take_aw           (take_aw),
       .i_tracker_free_index(i_tracker_free_index),

@@ -36,9 +36,16 @@ module crl_ingress_accept
     input logic [PARTS-1:0] i_tracker_part_ok,
     input logic             i_queue_room,
 
-    // Request of each channel and the slot choice
+    // Request of each channel and the slot choice. The parked and the presented lines are also
+    // given apart, so the table can compare both before the skid mux.
     output upstream_req_t o_ar_req,
     output upstream_req_t o_aw_req,
+    output logic          o_ar_parked,
+    output logic          o_aw_parked,
+    output line_addr_t    o_ar_parked_line,
+    output line_addr_t    o_aw_parked_line,
+    output line_addr_t    o_ar_port_line,
+    output line_addr_t    o_aw_port_line,
     output logic          o_take_ar,
     output logic          o_take_aw,
 
@@ -48,41 +55,42 @@ module crl_ingress_accept
 );
 
   // Port state
-  logic                      ar_ready_r;
-  logic                      ar_ready_nxt;
-  logic                      aw_ready_r;
-  logic                      aw_ready_nxt;
-  logic                      ar_skid_valid_r;
-  logic                      ar_skid_valid_nxt;
-  logic                      aw_skid_valid_r;
-  logic                      aw_skid_valid_nxt;
-  upstream_req_t             ar_skid_r;
-  upstream_req_t             aw_skid_r;
-  logic                      read_first_r;
-  logic                      read_first_nxt;
+  logic          ar_ready_r;
+  logic          ar_ready_nxt;
+  logic          aw_ready_r;
+  logic          aw_ready_nxt;
+  logic          ar_skid_valid_r;
+  logic          ar_skid_valid_nxt;
+  logic          aw_skid_valid_r;
+  logic          aw_skid_valid_nxt;
+  upstream_req_t ar_skid_r;
+  upstream_req_t aw_skid_r;
+  logic          read_first_r;
+  logic          read_first_nxt;
 
   // Slot choice
-  logic                      ar_handshake;
-  logic                      aw_handshake;
-  upstream_req_t             ar_port_req;
-  upstream_req_t             aw_port_req;
-  logic                      ar_present;
-  logic                      aw_present;
+  logic          ar_parked_can;
+  logic          aw_parked_can;
+  logic          ar_port_can;
+  logic          aw_port_can;
+  logic          ar_handshake;
+  logic          aw_handshake;
+  upstream_req_t ar_port_req;
+  upstream_req_t aw_port_req;
+  logic          ar_present;
+  logic          aw_present;
   // A read has no stash flag and a write no prefetch flag
   // verilator lint_off UNUSEDSIGNAL
-  axi_user_t                 ar_user;
-  axi_user_t                 aw_user;
+  axi_user_t     ar_user;
   // verilator lint_on UNUSEDSIGNAL
-  logic                      accepting;
-  logic                      ar_error;
-  logic                      aw_error;
-  logic          [PARTS-1:0] ar_part_ok;
-  logic                      ar_can;
-  logic                      aw_can;
-  logic                      ar_want;
-  logic                      aw_want;
-  logic                      take_ar;
-  logic                      take_aw;
+  logic          accepting;
+  logic          ar_error;
+  logic          ar_can;
+  logic          aw_can;
+  logic          ar_want;
+  logic          aw_want;
+  logic          take_ar;
+  logic          take_aw;
 
   // Registered readies. The AND with the reset input keeps a transfer from completing on the
   // edge where reset is first sampled, while the ready register still holds its old value.
@@ -110,16 +118,41 @@ module crl_ingress_accept
   assign o_ar_req = ar_skid_valid_r ? ar_skid_r : ar_port_req;
   assign o_aw_req = aw_skid_valid_r ? aw_skid_r : aw_port_req;
 
-  // Room checks
+  assign o_ar_parked = ar_skid_valid_r;
+  assign o_aw_parked = aw_skid_valid_r;
+  assign o_ar_parked_line = ar_skid_r.line;
+  assign o_aw_parked_line = aw_skid_r.line;
+  assign o_ar_port_line = ar_port_req.line;
+  assign o_aw_port_line = aw_port_req.line;
+
+  // Room checks, made for the parked and the presented request apart, so that the port inputs
+  // meet the skid mux only at the end
+  function automatic logic read_fits(input logic [LEN_W-1:0] len, input part_t part,
+                                     input logic [PARTS-1:0] part_ok,
+                                     input logic [PARTS-1:0] may_take);
+    return part_ok[part] && ((len != '0) || may_take[part]);
+  endfunction
+
+  function automatic logic write_fits(input logic [LEN_W-1:0] len, input part_t part,
+                                      input logic [PARTS-1:0] may_take);
+    return (len != '0) || may_take[part];
+  endfunction
+
   assign ar_user = o_ar_req.user;
-  assign aw_user = o_aw_req.user;
   assign accepting = i_rst_n && i_init_done;
   assign ar_error = o_ar_req.len != '0;
-  assign aw_error = o_aw_req.len != '0;
-  assign ar_part_ok = i_tracker_part_ok & i_may_take;
 
-  assign ar_can = accepting && (ar_error ? i_tracker_part_ok[ar_user.part] : ar_part_ok[ar_user.part]);
-  assign aw_can = accepting && i_queue_room && (aw_error || i_may_take[aw_user.part]);
+  assign ar_parked_can = read_fits(
+      ar_skid_r.len, ar_skid_r.user.part, i_tracker_part_ok, i_may_take
+  );
+  assign ar_port_can = read_fits(
+      ar_port_req.len, ar_port_req.user.part, i_tracker_part_ok, i_may_take
+  );
+  assign aw_parked_can = write_fits(aw_skid_r.len, aw_skid_r.user.part, i_may_take);
+  assign aw_port_can = write_fits(aw_port_req.len, aw_port_req.user.part, i_may_take);
+
+  assign ar_can = accepting && (ar_skid_valid_r ? ar_parked_can : ar_port_can);
+  assign aw_can = accepting && i_queue_room && (aw_skid_valid_r ? aw_parked_can : aw_port_can);
   assign ar_want = ar_present && ar_can;
   assign aw_want = aw_present && aw_can;
 

@@ -17,6 +17,12 @@ module crl_ingress_table
     input  upstream_req_t             i_ar_req,
     input  upstream_req_t             i_aw_req,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                      i_ar_parked,
+    input  logic                      i_aw_parked,
+    input  line_addr_t                i_ar_parked_line,
+    input  line_addr_t                i_aw_parked_line,
+    input  line_addr_t                i_ar_port_line,
+    input  line_addr_t                i_aw_port_line,
     input  logic                      i_take_ar,
     input  logic                      i_take_aw,
     input  tracker_idx_t              i_tracker_free_index,
@@ -217,11 +223,14 @@ module crl_ingress_table
   // Same-line hazard. Only the youngest entry of a line has its tail bit set, so at most one
   // entry matches. An entry that finishes in this cycle is left out, because its dependents
   // are released now and a new dependent would never be. Both address channels are compared,
-  // so that the slot choice comes in only at the end.
+  // so that the slot choice comes in only at the end, and the parked and the presented line of
+  // each channel are compared apart, so that the skid mux comes after the compare.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      ar_line_match[i] = op_r[i].line == i_ar_req.line;
-      aw_line_match[i] = op_r[i].line == i_aw_req.line;
+      ar_line_match[i] = i_ar_parked ? (op_r[i].line == i_ar_parked_line) :
+          (op_r[i].line == i_ar_port_line);
+      aw_line_match[i] = i_aw_parked ? (op_r[i].line == i_aw_parked_line) :
+          (op_r[i].line == i_aw_port_line);
     end
     ar_line_hit = valid_r & tail_r & ~finish_onehot & ar_line_match;
     aw_line_hit = valid_r & tail_r & ~finish_onehot & aw_line_match;
@@ -370,9 +379,16 @@ module crl_ingress_table
   assign spare_freed = ((finish_part & ~part_single) != '0) || (alloc_ar && ar_finish_part) ||
       (alloc_aw && aw_finish_part);
 
+  // The counts one up and one down come from registers, so the allocation only selects
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
-      part_count_nxt[p] = part_count_r[p] + COUNT_W'(alloc_part[p]) - COUNT_W'(finish_part[p]);
+      if (alloc_part[p] && !finish_part[p]) begin
+        part_count_nxt[p] = part_count_r[p] + COUNT_W'(1);
+      end else if (finish_part[p] && !alloc_part[p]) begin
+        part_count_nxt[p] = part_count_r[p] - COUNT_W'(1);
+      end else begin
+        part_count_nxt[p] = part_count_r[p];
+      end
     end
     if (spare_freed && !spare_used) begin
       spare_nxt = spare_r + COUNT_W'(1);
