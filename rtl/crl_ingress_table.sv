@@ -92,13 +92,30 @@ module crl_ingress_table
   logic       [ENTRIES-1:0]              dep_valid_r;
   logic       [ENTRIES-1:0]              dep_valid_nxt;
   logic       [ENTRIES-1:0]              dep_valid_kept;
-  table_idx_t                            dep_index_r     [ENTRIES];
-  table_idx_t                            dep_index_nxt   [ENTRIES];
+  table_idx_t                            dep_index_r      [ENTRIES];
+  table_idx_t                            dep_index_nxt    [ENTRIES];
   issue_op_t  [ENTRIES-1:0]              op_r;
   issue_op_t  [ENTRIES-1:0]              op_nxt;
   logic       [ENTRIES-1:0][  PARTS-1:0] part_onehot_r;
   logic       [ENTRIES-1:0][  PARTS-1:0] part_onehot_nxt;
 
+
+  // New entry fields, held for one cycle before they are written into the entry
+  logic       [ENTRIES-1:0]              stage_onehot_r;
+  logic       [ENTRIES-1:0]              stage_onehot_nxt;
+  logic                                  stage_ar_r;
+  issue_op_t                             ar_stage_op_r;
+  issue_op_t                             aw_stage_op_r;
+  logic       [  PARTS-1:0]              ar_stage_part_r;
+  logic       [  PARTS-1:0]              aw_stage_part_r;
+  logic       [ENTRIES-1:0]              ar_stage_row_r;
+  logic       [ENTRIES-1:0]              aw_stage_row_r;
+  issue_op_t                             stage_op;
+  logic       [  PARTS-1:0]              stage_part;
+  logic       [ENTRIES-1:0]              stage_row;
+  issue_op_t  [ENTRIES-1:0]              op_view;
+  logic       [ENTRIES-1:0][  PARTS-1:0] part_view;
+  logic       [ENTRIES-1:0][ENTRIES-1:0] older_same_view;
   // Age matrices, bit [i][j] set when entry j is older than entry i, the second one only
   // for entries of the same partition
   logic       [ENTRIES-1:0][ENTRIES-1:0] older_r;
@@ -109,8 +126,8 @@ module crl_ingress_table
   logic       [ENTRIES-1:0]              aw_same_part;
 
   // Occupancy
-  logic       [COUNT_W-1:0]              part_count_r    [  PARTS];
-  logic       [COUNT_W-1:0]              part_count_nxt  [  PARTS];
+  logic       [COUNT_W-1:0]              part_count_r     [  PARTS];
+  logic       [COUNT_W-1:0]              part_count_nxt   [  PARTS];
   logic       [COUNT_W-1:0]              spare_r;
   logic       [COUNT_W-1:0]              spare_nxt;
   logic       [  PARTS-1:0]              part_empty;
@@ -135,12 +152,10 @@ module crl_ingress_table
   logic                                  alloc_aw;
   logic       [ENTRIES-1:0]              free_onehot;
   table_idx_t                            free_index;
-  issue_op_t                             new_op;
   issue_op_t                             ar_op;
   issue_op_t                             aw_op;
   logic       [  PARTS-1:0]              ar_part_onehot;
   logic       [  PARTS-1:0]              aw_part_onehot;
-  logic       [  PARTS-1:0]              new_part_onehot;
   logic       [ENTRIES-1:0]              ar_line_match;
   logic       [ENTRIES-1:0]              aw_line_match;
   logic       [ENTRIES-1:0]              ar_line_hit;
@@ -193,7 +208,6 @@ module crl_ingress_table
   assign o_alloc = alloc ? free_onehot : '0;
   assign ar_part_onehot = PARTS'(1) << ar_user.part;
   assign aw_part_onehot = PARTS'(1) << aw_user.part;
-  assign new_part_onehot = i_take_ar ? ar_part_onehot : aw_part_onehot;
 
   // Both channels' fields are built apart, so the slot choice only steers the last mux
   always_comb begin
@@ -216,8 +230,6 @@ module crl_ingress_table
     aw_op.line = i_aw_req.line;
     aw_op.core = aw_user.core;
     aw_op.signature = aw_user.signature;
-
-    new_op = i_take_ar ? ar_op : aw_op;
   end
 
   // Same-line hazard. Only the youngest entry of a line has its tail bit set, so at most one
@@ -227,10 +239,10 @@ module crl_ingress_table
   // each channel are compared apart, so that the skid mux comes after the compare.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      ar_line_match[i] = i_ar_parked ? (op_r[i].line == i_ar_parked_line) :
-          (op_r[i].line == i_ar_port_line);
-      aw_line_match[i] = i_aw_parked ? (op_r[i].line == i_aw_parked_line) :
-          (op_r[i].line == i_aw_port_line);
+      ar_line_match[i] = i_ar_parked ? (op_view[i].line == i_ar_parked_line) :
+          (op_view[i].line == i_ar_port_line);
+      aw_line_match[i] = i_aw_parked ? (op_view[i].line == i_aw_parked_line) :
+          (op_view[i].line == i_aw_port_line);
     end
     ar_line_hit = valid_r & tail_r & ~finish_onehot & ar_line_match;
     aw_line_hit = valid_r & tail_r & ~finish_onehot & aw_line_match;
@@ -253,7 +265,25 @@ module crl_ingress_table
   // that result a cycle earlier
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      o_write_entries[i] = valid_r[i] && (op_r[i].kind == REQ_WRITE) && !finish_onehot[i];
+      o_write_entries[i] = valid_r[i] && (op_view[i].kind == REQ_WRITE) && !finish_onehot[i];
+    end
+  end
+
+  // New entry. Its fields are built for both channels and held for one cycle, and the slot
+  // choice only loads the one-hot stage register and the channel bit. This keeps the slot
+  // choice, which depends on the address channel inputs, away from the payload and age row
+  // registers of every entry. Readers see the staged fields through the views below until
+  // they are written into the entry in the next cycle.
+  assign stage_onehot_nxt = alloc ? free_onehot : '0;
+  assign stage_op = stage_ar_r ? ar_stage_op_r : aw_stage_op_r;
+  assign stage_part = stage_ar_r ? ar_stage_part_r : aw_stage_part_r;
+  assign stage_row = stage_ar_r ? ar_stage_row_r : aw_stage_row_r;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      op_view[i] = stage_onehot_r[i] ? stage_op : op_r[i];
+      part_view[i] = stage_onehot_r[i] ? stage_part : part_onehot_r[i];
+      older_same_view[i] = stage_onehot_r[i] ? stage_row : older_same_r[i];
     end
   end
 
@@ -265,10 +295,10 @@ module crl_ingress_table
     in_pipe_kept = in_pipe_r;
     dep_valid_kept = dep_valid_r;
     dep_index_nxt = dep_index_r;
-    op_nxt = op_r;
-    part_onehot_nxt = part_onehot_r;
+    op_nxt = op_view;
+    part_onehot_nxt = part_view;
     older_nxt = older_r;
-    older_same_nxt = older_same_r;
+    older_same_nxt = older_same_view;
 
     for (int i = 0; i < ENTRIES; i++) begin
       if (finish && (dep_index_r[i] == result_r.entry)) begin
@@ -294,9 +324,10 @@ module crl_ingress_table
       op_nxt[i_wdata_entry].no_strobe = ~|i_wdata_strb;
     end
 
-    // The payload and the age row and column of the lowest free entry are written in every
-    // cycle, taken or not, so that the acceptance does not fan out to them. Only valid entries
-    // read them.
+    // The age row and column of the lowest free entry are written in every cycle, taken or
+    // not, so that the acceptance does not fan out to them. Only valid entries read them. The
+    // columns are cleared after the staged row is written, because the staged row was made a
+    // cycle ago and may still name an entry that has been freed since.
     for (int j = 0; j < ENTRIES; j++) begin
       if (free_onehot[j]) begin
         for (int i = 0; i < ENTRIES; i++) begin
@@ -308,10 +339,7 @@ module crl_ingress_table
     for (int i = 0; i < ENTRIES; i++) begin
       if (free_onehot[i]) begin
         dep_index_nxt[i] = dep_index_new;
-        op_nxt[i] = new_op;
-        part_onehot_nxt[i] = new_part_onehot;
         older_nxt[i] = valid_r;
-        older_same_nxt[i] = i_take_ar ? ar_same_part : aw_same_part;
       end
     end
   end
@@ -352,23 +380,23 @@ module crl_ingress_table
 
   assign o_eligible = eligible_r;
   assign o_valid = valid_r;
-  assign o_part_onehot = part_onehot_r;
+  assign o_part_onehot = part_view;
   assign o_older = older_r;
-  assign o_older_same = older_same_r;
-  assign o_op = op_r;
+  assign o_older_same = older_same_view;
+  assign o_op = op_view;
 
   // Valid entries of the partition of each address channel
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      ar_same_part[i] = valid_r[i] && ((part_onehot_r[i] & ar_part_onehot) != '0);
-      aw_same_part[i] = valid_r[i] && ((part_onehot_r[i] & aw_part_onehot) != '0);
+      ar_same_part[i] = valid_r[i] && ((part_view[i] & ar_part_onehot) != '0);
+      aw_same_part[i] = valid_r[i] && ((part_view[i] & aw_part_onehot) != '0);
     end
   end
 
   // Occupancy next state. A new entry uses up a spare one unless its partition was empty, and
   // a freed entry becomes spare unless it leaves its partition empty.
   assign alloc_part = ({PARTS{alloc_ar}} & ar_part_onehot) | ({PARTS{alloc_aw}} & aw_part_onehot);
-  assign finish_part = finish ? part_onehot_r[result_r.entry] : '0;
+  assign finish_part = finish ? part_view[result_r.entry] : '0;
 
   // The flags of both channels are ready before the slot choice, which only selects one
   assign ar_spare_used = (ar_part_onehot & ~part_empty) != '0;
@@ -409,6 +437,8 @@ module crl_ingress_table
       dep_valid_r <= '0;
       issuable_r <= '0;
       eligible_r <= '0;
+      stage_onehot_r <= '0;
+      stage_ar_r <= 1'b0;
       spare_r <= COUNT_W'(ENTRIES - PARTS);
       result_valid_r <= 1'b0;
       for (int p = 0; p < PARTS; p++) begin
@@ -422,6 +452,8 @@ module crl_ingress_table
       dep_valid_r <= dep_valid_nxt;
       issuable_r <= issuable_nxt;
       eligible_r <= eligible_nxt;
+      stage_onehot_r <= stage_onehot_nxt;
+      stage_ar_r <= i_take_ar;
       spare_r <= spare_nxt;
       result_valid_r <= i_result_valid;
       part_count_r <= part_count_nxt;
@@ -436,6 +468,12 @@ module crl_ingress_table
     older_r <= older_nxt;
     older_same_r <= older_same_nxt;
     result_r <= i_result;
+    ar_stage_op_r <= ar_op;
+    aw_stage_op_r <= aw_op;
+    ar_stage_part_r <= ar_part_onehot;
+    aw_stage_part_r <= aw_part_onehot;
+    ar_stage_row_r <= ar_same_part;
+    aw_stage_row_r <= aw_same_part;
   end
 
 `ifndef SYNTHESIS
@@ -447,7 +485,7 @@ module crl_ingress_table
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      part_consistent[i] = !valid_r[i] || (part_onehot_r[i] == (PARTS'(1) << op_r[i].part));
+      part_consistent[i] = !valid_r[i] || (part_view[i] == (PARTS'(1) << op_view[i].part));
     end
     part_total = 0;
     for (int p = 0; p < PARTS; p++) begin
@@ -459,7 +497,7 @@ module crl_ingress_table
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       dep_ordered[i] = !dep_valid_r[i] || (valid_r[dep_index_r[i]] && older_r[i][dep_index_r[i]] &&
-          !tail_r[dep_index_r[i]] && (op_r[dep_index_r[i]].line == op_r[i].line));
+          !tail_r[dep_index_r[i]] && (op_view[dep_index_r[i]].line == op_view[i].line));
     end
   end
 
@@ -469,8 +507,8 @@ module crl_ingress_table
       if (valid_r[i]) begin
         age_consistent[i] = 1'b1;
         for (int j = 0; j < ENTRIES; j++) begin
-          if (valid_r[j] && (older_same_r[i][j] !=
-              (older_r[i][j] && (op_r[i].part == op_r[j].part)))) begin
+          if (valid_r[j] && (older_same_view[i][j] !=
+              (older_r[i][j] && (op_view[i].part == op_view[j].part)))) begin
             age_consistent[i] = 1'b0;
           end
           if (valid_r[j] && (i != j) && (older_r[i][j] == older_r[j][i])) begin
@@ -501,6 +539,8 @@ module crl_ingress_table
   a_issuable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issuable_r == (valid_r & data_r & ~dep_valid_r & ~i_asleep));
+  a_stage_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (stage_onehot_r & ~valid_r) == '0);
   a_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) eligible_r == (issuable_r & ~in_pipe_r));
   a_age_order :
