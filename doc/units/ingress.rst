@@ -47,7 +47,7 @@ The ready registers load only after ``i_init_done``, so they rise in the cycle a
 
 Every read that enters, including an error burst, drives ``o_tracker_alloc_valid`` with its ID, partition, error flag and AxLEN, and the entry keeps ``i_tracker_free_index`` as its tracker. A write enters the write queue in the same cycle as the table, so WREADY is never given for an AW that waits in its skid register.
 
-The per-partition "may take" flags come from registers, and the fields of an AR and an AW request are built apart, so the choice of the channel, which depends on the inputs, steers only the last mux in front of the table registers.
+The per-partition "may take" flags come from registers, and the room of the parked and of the presented request of each channel is checked apart, so the port inputs meet the skid mux only at the end. How the table keeps the channel choice away from its payload registers is described under Request table.
 
 Request table
 ~~~~~~~~~~~~~
@@ -79,9 +79,11 @@ Each entry holds the issue fields of its request (``issue_op_t``), a one-hot cop
 
 An entry is eligible when it is valid, has its data, has no dependency, is not in the pipeline and is awake. The eligible bit of every entry is a register of its own, loaded from the next state together with the issue pick of the cycle, so the issue path starts from one register per entry. A second flag holds all of these but the pipeline bit.
 
-The payload fields, the partition copy and the age row and column of the lowest free entry are written in every cycle, whether a request is taken or not. Only valid entries read them, and the acceptance, which depends on the address channel inputs, then steers only the last mux in front of these registers. The fields of an AR and an AW request, and their same-line hazard, are built apart for the same reason. The control bits follow the same rule. The next valid, data, dependency, wait and issue-eligibility bits of every entry are first worked out as if nothing were accepted, and the tail bits and the spare count step are prepared once for an AR and once for an AW, so the slot choice only selects the result for the lowest free entry.
+The acceptance depends on the address channel inputs, which arrive late in the cycle, so it must not reach the hundreds of payload and age registers of every entry. The fields of the new entry (``issue_op_t``, the partition copy and its row of the partition age matrix) are therefore built for an AR and for an AW in every cycle and loaded into two stage registers, and the acceptance only loads a one-hot register that names the new entry and a bit that names its channel. In the next cycle the staged fields are written into the entry. Every reader of the table (the issue, the hazard compare, the partition counts and the write list for maintenance) sees the entry through a view that takes the staged fields for the entry named by the one-hot register, so a read that enters in cycle c can still issue in cycle c+1. The row and column of the global age matrix only depend on the valid bits and are written directly. The staged row may still name an entry that was freed in the meantime, so the columns of free entries are cleared after the staged row is written.
 
-Everything that asks which partition an entry belongs to uses the one-hot copy, written when the entry is accepted. The request of partition p to the arbiter is the OR of the eligible entries whose copy has bit p set, and the same AND-OR gives the partition flags that the capacity wakes look at. This keeps the issue path free of any logic that indexes a vector with a field of each entry in turn, which would build a chain through all 32 entries.
+The control bits follow the same rule. The next valid, data, dependency, wait and issue-eligibility bits of every entry are first worked out as if nothing were accepted, and the tail bits and the spare count step are prepared once for an AR and once for an AW, so the slot choice only selects the result for the lowest free entry. The same-line hazard is compared for both channels, and for the parked and the presented request of each channel, so the skid mux and the slot choice come after the compare.
+
+Everything that asks which partition an entry belongs to uses the one-hot copy, written with the entry's other fields. The request of partition p to the arbiter is the OR of the eligible entries whose copy has bit p set, and the same AND-OR gives the partition flags that the capacity wakes look at. This keeps the issue path free of any logic that indexes a vector with a field of each entry in turn, which would build a chain through all 32 entries.
 
 Write data and B
 ~~~~~~~~~~~~~~~~
