@@ -32,10 +32,10 @@ Missed targets
        layout size, ``make synth-small``
      - The victim choice moved from T3 to T2 and three rounds of RTL fixes in the other units took
        the full-size worst slack from -423 ps to -168 ps and the failing endpoints from thousands
-       to about a hundred. The remaining paths are the ingress (the T3 result through the
-       dependency release), the responses (bank read data through the bypass decision), the tag
-       pipeline (the fan-out of the join-partition setting into T2) and a few register-file
-       counters. Their worst figures move by up to 200 ps from one run to the next on the same
+       to about a hundred. The remaining paths are the responses (bank read data through the bypass
+       decision), the tag pipeline (the fan-out of the join-partition setting into T2) and a few
+       register-file counters. The ingress has no failing endpoint since its later change (+67 ps
+       in ``make synth`` and +15 ps in ``make synth-small``, see the Synthesis document). Their worst figures move by up to 200 ps from one run to the next on the same
        RTL. The Synthesis document has the figures per unit.
 
 Features not complete

@@ -280,3 +280,40 @@ The tag pipeline misses in its T3 choice on a path that starts at the join parti
 whose fan-out into the T2 candidate mask takes about 600 ps. These are not fixed yet. The RTL of
 ``u_wbb`` and ``u_regs`` did not change in this round, and their misses above have not been
 looked into.
+
+Ingress and upstream ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ingress was changed after the runs above. ARREADY and AWREADY now come from registers behind
+one-entry skid registers, the fields of a new entry are staged for one cycle so that the channel
+choice no longer drives the payload and age registers of every entry, the issue path starts from
+one eligible register per entry, and the arbiter finds its next requester with the wrap as the
+last mux. None of this adds a cycle to the hit path (``test_perf`` still gives 9 cycles and 1.0
+requests per cycle).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Full size (``make synth``)
+     - Layout size (``make synth-small``)
+   * - u_ingress worst slack (ps), before
+     - -61 (43 failing, the issue path from the in-pipeline bits to the issue register)
+     - -152 (692 failing, ARUSER through the channel choice to the age matrix row)
+   * - u_ingress worst slack (ps), after
+     - +67 (none failing, at the registered T3 result)
+     - +15 (none failing)
+   * - Worst endpoint of the ports group, before
+     - ARREADY, +307 ps from ARUSER
+     - AWREADY, +127 ps from ARUSER
+   * - Worst endpoint of the ports group, after
+     - BID, +975 ps from a register
+     - WREADY, +918 ps from a register
+
+No path is left from an input port to an output port. In the ``make synth-small`` run above, a
+path from an upstream input to an upstream output could have at most 953 ps of slack (2,353 ps
+less 700 ps of input delay and 700 ps of output delay, and less still for the memory and APB
+ports), and every output endpoint but WREADY has at least 971 ps. WREADY is made from registers
+and ``i_rst_n``, whose paths are false paths in synthesis. The same holds for the ``make synth``
+run, where the worst output endpoint has 975 ps. The worst slack of the whole slice in these two
+runs was -275 ps and -184 ps, in the tag pipeline, the MSHR file and the responses.
