@@ -31,7 +31,7 @@ The unit is split into these modules:
 Acceptance
 ~~~~~~~~~~
 
-ARREADY and AWREADY are registers, and the port sees them ANDed with ``i_rst_n``. The AND matters in the cycle in which reset first goes low. The ready register still holds its old value then, and without the AND a request could be handshaken on the edge that resets the slice and be lost. WREADY is made from the write queue pointers and ``i_rst_n`` only. No upstream input therefore reaches an upstream output in the same cycle.
+ARREADY and AWREADY are registers, and the port sees them ANDed with ``i_rst_n``. The AND matters in the cycle in which reset first goes low. The ready register still holds its old value then, and without the AND a request could be handshaken on the edge that resets the slice and be lost. WREADY is made from the write queue pointers, the init-done flag and ``i_rst_n`` only. No upstream input therefore reaches an upstream output in the same cycle.
 
 Each address channel has a one-entry skid register. In every cycle the request of a channel is the one in its skid register if there is one, and otherwise the one being handshaken. Both requests go to the table, and one of them enters in that cycle:
 

@@ -120,7 +120,7 @@ module crl_ingress_tb;
 
   // Address handshakes not yet in the table, at most the one parked in the skid register
   typedef struct {
-    issue_op_t   op;
+    issue_op_t op;
     write_line_t line;
     logic [AXI_ID_W-1:0] id;
     logic [LEN_W-1:0] len;
@@ -440,7 +440,8 @@ module crl_ingress_tb;
     if (seq != finished) fail($sformatf("%0d of %0d requests never finished", seq - finished, seq));
     if (b_queue.size() != 0) fail($sformatf("%0d B responses missing", b_queue.size()));
     if (ar_parked.size() != 0 || aw_parked.size() != 0) fail("requests left at the port");
-    if (ar_parked_cycles == 0 || aw_parked_cycles == 0) fail("no request waited in a skid register");
+    if (ar_parked_cycles == 0 || aw_parked_cycles == 0)
+      fail("no request waited in a skid register");
     if (dut.u_table.valid_r != '0) fail("table not empty after drain");
     $display("requests %0d finished %0d replays %0d waits woken %0d B %0d", seq, finished, replays,
              woken_waits, b_count);
