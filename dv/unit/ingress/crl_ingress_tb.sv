@@ -151,6 +151,9 @@ module crl_ingress_tb;
   int unsigned b_count = 0;
   int unsigned issues_per_part[PARTS];
   bit traffic = 1'b1;
+  // Light load first, so that most requests pass the skid registers by, then heavy load
+  int unsigned request_percent = 5;
+  int unsigned passed_by = 0;
 
   function automatic int unsigned line_slot(input line_addr_t line);
     return int'(line[2:0]) % LINES;
@@ -221,6 +224,7 @@ module crl_ingress_tb;
           tracker_free_index <= tracker_free_index + 1'b1;
         end
       end
+      if (ar_valid && ar_ready && ar_parked.size() == 0) passed_by++;
       if (ar_parked.size() > 1) fail("more than one read held at the port");
 
       if (aw_valid && aw_ready) begin
@@ -274,6 +278,7 @@ module crl_ingress_tb;
           end
         end
       end
+      if (aw_valid && aw_ready && aw_parked.size() == 0) passed_by++;
       if (aw_parked.size() > 1) fail("more than one write held at the port");
 
       if (w_valid && w_ready) begin
@@ -389,7 +394,7 @@ module crl_ingress_tb;
     // Upstream requests, held until accepted
     if (!ar_valid || ar_taken) begin
       ar_taken = 1'b0;
-      ar_valid <= traffic && ($urandom_range(99) < 50);
+      ar_valid <= traffic && ($urandom_range(99) < request_percent);
       ar_id <= AXI_ID_W'($urandom());
       ar_addr <= {ADDR_W'($urandom_range(LINES - 1)) << OFFSET_W} | ADDR_W'($urandom_range(63));
       ar_len <= ($urandom_range(19) == 0) ? LEN_W'($urandom_range(1, 3)) : '0;
@@ -398,7 +403,7 @@ module crl_ingress_tb;
     end
     if (!aw_valid || aw_taken) begin
       aw_taken = 1'b0;
-      aw_valid <= traffic && ($urandom_range(99) < 50);
+      aw_valid <= traffic && ($urandom_range(99) < request_percent);
       aw_id <= AXI_ID_W'($urandom());
       aw_addr <= ADDR_W'($urandom_range(LINES - 1)) << OFFSET_W;
       aw_len <= ($urandom_range(19) == 0) ? LEN_W'($urandom_range(1, 3)) : '0;
@@ -433,20 +438,23 @@ module crl_ingress_tb;
     if (ar_ready || aw_ready || w_ready) fail("ready before init done");
     init_done <= 1'b1;
 
-    repeat (TRAFFIC_CYCLES) @(posedge clk);
+    repeat (TRAFFIC_CYCLES / 4) @(posedge clk);
+    request_percent = 50;
+    repeat (TRAFFIC_CYCLES - TRAFFIC_CYCLES / 4) @(posedge clk);
     traffic = 1'b0;
     repeat (DRAIN_CYCLES) @(posedge clk);
 
     if (seq != finished) fail($sformatf("%0d of %0d requests never finished", seq - finished, seq));
     if (b_queue.size() != 0) fail($sformatf("%0d B responses missing", b_queue.size()));
     if (ar_parked.size() != 0 || aw_parked.size() != 0) fail("requests left at the port");
+    if (passed_by == 0) fail("no request passed a skid register by");
     if (ar_parked_cycles == 0 || aw_parked_cycles == 0)
       fail("no request waited in a skid register");
     if (dut.u_table.valid_r != '0) fail("table not empty after drain");
     $display("requests %0d finished %0d replays %0d waits woken %0d B %0d", seq, finished, replays,
              woken_waits, b_count);
-    $display("cycles with a parked read %0d, with a parked write %0d", ar_parked_cycles,
-             aw_parked_cycles);
+    $display("cycles with a parked read %0d, with a parked write %0d, requests passed by %0d",
+             ar_parked_cycles, aw_parked_cycles, passed_by);
     $display("issues per partition 0..3: %0d %0d %0d %0d", issues_per_part[0], issues_per_part[1],
              issues_per_part[2], issues_per_part[3]);
     if (errors != 0 || seq < 1000) begin
