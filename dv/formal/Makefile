@@ -75,7 +75,7 @@ $(BUILD_DIR)/%.result: FORCE
 	status=$$?; seconds=$$(( $$(date +%s) - start )); \
 	mode=$$(sed -n -e 's/^mode //p' -e "s/^$$task: mode //p" $(BUILD_DIR)/$$name.sby | tail -n 1); \
 	depth=$$(sed -n -e 's/^depth //p' -e "s/^$$task: depth //p" $(BUILD_DIR)/$$name.sby | tail -n 1); \
-	if [ "$$mode" = bmc ]; then mode="bmc depth $$depth"; fi; \
+	if [ -n "$$depth" ]; then mode="$$mode depth $$depth"; fi; \
 	engine=$$(grep -o 'engine_0 ([^)]*)' $(BUILD_DIR)/$$name.log | head -n 1 | sed 's/engine_0 //'); \
 	if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $(BUILD_DIR)/$$name.log; then \
 		echo "PASS $$mode $$engine in $${seconds}s" > $@; \

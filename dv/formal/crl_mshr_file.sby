@@ -4,10 +4,8 @@ delivery_low
 delivery_high
 
 [options]
-mode bmc
-control: depth 16
-delivery_low: depth 14
-delivery_high: depth 14
+mode prove
+depth 2
 multiclock off
 
 [engines]

@@ -506,6 +506,192 @@ module crl_mshr_file_formal
   assume property (@(posedge i_clk) !i_rst_n || !i_inval_done_valid
       || inval_wait_r[i_inval_done_slot]);
 
+  // Invariants
+  // The induction step starts from any state that meets the assertions, so these tie each unit
+  // register that a property reads to the reference state or to the unit's other registers.
+  logic [INDEX_W-1:0] pend_index;
+  logic [MSHRS-1:0] pend_alloc;
+  logic [MSHRS-1:0] pend_merge;
+  logic [MSHRS-1:0] pend_written;
+  logic [MSHRS-1:0] pend_track;
+  logic [TARGET_CNT_W-1:0] mshr_track_count[MSHRS];
+  logic [TARGET_CNT_W-1:0] slot_track_count[FILL_SLOTS];
+  logic queue_head;
+  logic queue_first;
+  logic queue_second;
+  logic [7:0] buffer_byte[MSHRS];
+  logic inv_command;
+  logic inv_queue;
+  logic [MSHRS-1:0] inv_entry;
+  logic [MSHRS-1:0] inv_retire;
+  logic [MSHRS-1:0] inv_entry_data;
+  logic [1:0] inv_beat_data;
+  logic inv_buffer;
+  logic inv_load;
+  logic [FILL_SLOTS-1:0] inv_slot;
+  logic inv_track_state;
+  logic [MSHRS-1:0] inv_track_mshr;
+  logic [FILL_SLOTS-1:0] inv_track_slot;
+
+  always_comb begin
+    pend_index = INDEX_W'(u_dut.cmd_r.index);
+    for (int m = 0; m < MSHRS; m++) begin
+      pend_alloc[m] = u_dut.alloc_r && pend_index == INDEX_W'(m);
+      pend_merge[m] = u_dut.merge_r && pend_index == INDEX_W'(m);
+      pend_written[m] = u_dut.buffer_wr_r && u_dut.buffer_wr_index_r == INDEX_W'(m)
+          && u_dut.buffer_wr_strb_r[track_byte_r];
+      pend_track[m] = (pend_alloc[m] || pend_merge[m]) && u_dut.cmd_r.read_target
+          && u_dut.cmd_r.tracker == track_tracker_r;
+      buffer_byte[m] = u_dut.u_line_buffer.g_flops.mem_r[m][8*track_byte_r+:8];
+
+      // A pending allocation replaces the stale tracker list
+      mshr_track_count[m] = TARGET_CNT_W'(pend_track[m]);
+      for (int k = 0; k < MSHR_TARGETS; k++) begin
+        if (!pend_alloc[m] && TARGET_CNT_W'(k) < u_dut.reads_r[m]
+            && u_dut.trackers_r[m][k] == track_tracker_r) begin
+          mshr_track_count[m] += TARGET_CNT_W'(1);
+        end
+      end
+    end
+
+    // Reads still to send, from the start of the list until the slot is loaded
+    for (int f = 0; f < FILL_SLOTS; f++) begin
+      slot_track_count[f] = '0;
+      for (int k = 0; k < MSHR_TARGETS; k++) begin
+        if (u_dut.u_fill_slots.valid_r[f] && TARGET_CNT_W'(k) < u_dut.u_fill_slots.read_count_r[f]
+            && (!u_dut.u_fill_slots.loaded_r[f]
+                || TARGET_CNT_W'(k) >= u_dut.u_fill_slots.read_next_r[f])
+            && u_dut.u_fill_slots.reads_r[f][k] == track_tracker_r) begin
+          slot_track_count[f] += TARGET_CNT_W'(1);
+        end
+      end
+    end
+
+    queue_head = u_dut.input_head_r;
+    queue_first = u_dut.input_valid_r[queue_head];
+    queue_second = u_dut.input_valid_r[!queue_head];
+  end
+
+  // Command of the last cycle, still to be applied by the unit
+  always_comb begin
+    inv_command = !(u_dut.alloc_r && u_dut.merge_r) && merge_prev_r == pend_merge
+        && u_dut.merge_prev_r == u_dut.merge_r
+        && (!u_dut.merge_r || u_dut.merge_prev_index_r == pend_index)
+        && u_dut.buffer_wr_r == ((u_dut.alloc_r || u_dut.merge_r) && u_dut.cmd_r.write_target)
+        && (!u_dut.buffer_wr_r || u_dut.buffer_wr_index_r == pend_index);
+    if (u_dut.alloc_r) begin
+      inv_command &= u_dut.cmd_r.index < mshr_idx_t'(MSHRS) && !u_dut.valid_r[pend_index]
+          && !(u_dut.cmd_r.read_target && u_dut.cmd_r.write_target)
+          && u_dut.cmd_r.way < way_t'(WAY_COUNT);
+    end
+    if (u_dut.merge_r) begin
+      inv_command &= u_dut.cmd_r.index < mshr_idx_t'(MSHRS) && u_dut.valid_r[pend_index]
+          && u_dut.targets_r[pend_index] < TARGET_CNT_W'(MSHR_TARGETS)
+          && u_dut.cmd_r.read_target != u_dut.cmd_r.write_target
+          && !(u_dut.cmd_r.write_target && u_dut.reads_r[pend_index] != '0);
+    end
+  end
+
+  // R input queue against the beats in arrival order
+  always_comb begin
+    inv_queue = (queue_first ? (queue_second ? u_dut.input_tail_r == queue_head
+                                             : u_dut.input_tail_r != queue_head)
+                             : (!queue_second && u_dut.input_tail_r == queue_head))
+        && beat_count_r == {1'b0, queue_first} + {1'b0, queue_second}
+        && (!queue_first || beat_order_r[0] == u_dut.input_id_r[queue_head])
+        && (!queue_second || beat_order_r[1] == u_dut.input_id_r[!queue_head])
+        && !(queue_first && queue_second && u_dut.input_id_r[0] == u_dut.input_id_r[1]);
+    for (int k = 0; k < 2; k++) begin
+      inv_queue &= !u_dut.input_valid_r[k]
+          || u_dut.input_select_r[k] == MSHRS'(1) << u_dut.input_id_r[k];
+    end
+  end
+
+  // Entry state against the reference
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      inv_entry[m] = busy_r[m] == (u_dut.valid_r[m] || pend_alloc[m])
+          && u_dut.reads_r[m] <= u_dut.targets_r[m]
+          && u_dut.targets_r[m] <= TARGET_CNT_W'(MSHR_TARGETS)
+          && (!u_dut.queued[m] || u_dut.valid_r[m]);
+      if (busy_r[m]) begin
+        inv_entry[m] &= targets_r[m] == o_status[m].targets
+            && has_read_r[m] == o_status[m].has_read
+            && marked_r[m] == (pend_alloc[m] ? u_dut.cmd_r.no_allocate : u_dut.marked_r[m])
+            && r_seen_r[m] == u_dut.queued[m] && (!r_seen_r[m] || ar_sent_r[m])
+            && (!ar_sent_r[m] || u_dut.valid_r[m]);
+      end
+
+      // A wait starts only behind a merge of the cycle of the R beat
+      inv_retire[m] = retire_wait_r[m] == '0 || (beat_head[m] && !merge_prev_r[m]);
+
+      // Merged write bytes and the fields that the slot takes over
+      inv_entry_data[m] = !busy_r[m]
+          || (set_r[m] == set_t'(o_status[m].line[SET_W-1:0]) && way_r[m] == o_status[m].way
+              && bank_r[m] == o_status[m].line[BANK_W-1:0]
+              && written_r[m] == (pend_written[m]
+                                  || (!pend_alloc[m] && u_dut.strb_r[m][track_byte_r]))
+              && (!written_r[m] || written_byte_r[m] == (pend_written[m]
+                  ? u_dut.buffer_wr_data_r[8*track_byte_r+:8] : buffer_byte[m])));
+    end
+
+    // The line buffer write of a pending command carries the command's own bytes
+    inv_buffer = !u_dut.buffer_wr_r
+        || (u_dut.buffer_wr_strb_r[track_byte_r] == u_dut.cmd_r.wdata.strb[track_byte_r]
+            && u_dut.buffer_wr_data_r[8*track_byte_r+:8]
+                == u_dut.cmd_r.wdata.data[8*track_byte_r+:8]);
+
+    for (int k = 0; k < 2; k++) begin
+      inv_beat_data[k] = !u_dut.input_valid_r[k]
+          || (u_dut.input_data_r[k][8*track_byte_r+:8] == fill_byte_r[u_dut.input_id_r[k]]
+              && u_dut.input_error_r[k] == fill_error_r[u_dut.input_id_r[k]]);
+    end
+  end
+
+  // Fill slots: taken, loaded one cycle later, freed when done
+  always_comb begin
+    inv_load = handover_r == u_dut.load_valid_r
+        && (!u_dut.load_valid_r || handover_byte_r == u_dut.load_data[8*track_byte_r+:8]);
+    for (int f = 0; f < FILL_SLOTS; f++) begin
+      inv_slot[f] = (u_dut.u_fill_slots.valid_r[f] || !u_dut.u_fill_slots.loaded_r[f])
+          && (u_dut.u_fill_slots.loaded_r[f] || !(u_dut.u_fill_slots.bank_due_r[f]
+              || u_dut.u_fill_slots.wt_due_r[f] || u_dut.u_fill_slots.inval_due_r[f]
+              || u_dut.u_fill_slots.inval_wait_r[f]))
+          && (u_dut.load_valid_r && u_dut.load_slot_r == fill_idx_t'(f))
+              == (u_dut.u_fill_slots.valid_r[f] && !u_dut.u_fill_slots.loaded_r[f])
+          && slot_rise[f] == (u_dut.u_fill_slots.valid_r[f] && !u_dut.u_fill_slots.loaded_r[f])
+          && u_dut.u_fill_slots.read_count_r[f] <= TARGET_CNT_W'(MSHR_TARGETS)
+          && (!u_dut.u_fill_slots.loaded_r[f]
+              || u_dut.u_fill_slots.read_next_r[f] <= u_dut.u_fill_slots.read_count_r[f])
+          && (!u_dut.u_fill_slots.inval_due_r[f] || u_dut.u_fill_slots.inval_wait_r[f])
+          && inval_wait_r[f] == (u_dut.u_fill_slots.inval_wait_r[f]
+                                 && !u_dut.u_fill_slots.inval_due_r[f]);
+      if (u_dut.u_fill_slots.valid_r[f]) begin
+        inv_slot[f] &= u_dut.u_fill_slots.error_r[f] == slot_error[f]
+            && set_t'(u_dut.u_fill_slots.line_r[f][SET_W-1:0]) == slot_set[f]
+            && u_dut.u_fill_slots.way_r[f] == slot_way[f];
+      end
+      if (u_dut.u_fill_slots.loaded_r[f]) begin
+        inv_slot[f] &= u_dut.u_fill_slots.data_r[f][8*track_byte_r+:8] == slot_byte_r[f];
+      end
+    end
+  end
+
+  // The tracked target sits in exactly one place until it is delivered
+  always_comb begin
+    inv_track_state = (track_state_r != TRACK_MSHR || busy_r[track_mshr_r])
+        && (track_state_r != TRACK_HANDOVER || u_dut.load_valid_r)
+        && (track_state_r != TRACK_SLOT || u_dut.u_fill_slots.loaded_r[track_slot_r]);
+    for (int m = 0; m < MSHRS; m++) begin
+      inv_track_mshr[m] = !busy_r[m] || mshr_track_count[m]
+          == TARGET_CNT_W'(track_state_r == TRACK_MSHR && track_mshr_r == INDEX_W'(m));
+    end
+    for (int f = 0; f < FILL_SLOTS; f++) begin
+      inv_track_slot[f] = slot_track_count[f]
+          == TARGET_CNT_W'(track_in_slot && track_slot == fill_idx_t'(f));
+    end
+  end
+
   // Proof forms: one expression per clocked assertion
   logic [     MSHRS-1:0] status_ok;
   logic [     MSHRS-1:0] take_ok;
@@ -540,7 +726,16 @@ module crl_mshr_file_formal
         && o_rdata.data[8*track_byte_r+:8] == (slot_error[track_slot] ? 8'd0 : slot_byte[track_slot]);
   end
 
+  ap_inv_command :
+  assert property (@(posedge i_clk) !i_rst_n || inv_command);
+  ap_inv_queue :
+  assert property (@(posedge i_clk) !i_rst_n || inv_queue);
+  ap_inv_entry :
+  assert property (@(posedge i_clk) !i_rst_n || &inv_entry);
+
   if (CHECK_CONTROL) begin : g_control
+    ap_inv_retire :
+    assert property (@(posedge i_clk) !i_rst_n || &inv_retire);
     ap_alloc_free :
     assert property (@(posedge i_clk) !i_rst_n || !alloc || !busy_r[cmd_index]);
     ap_status :
@@ -561,6 +756,15 @@ module crl_mshr_file_formal
   end
 
   if (CHECK_DELIVERY) begin : g_delivery
+    ap_inv_entry_data :
+    assert property (@(posedge i_clk) !i_rst_n || (&inv_entry_data && &inv_beat_data && inv_buffer));
+    ap_inv_load :
+    assert property (@(posedge i_clk) !i_rst_n || inv_load);
+    ap_inv_slot :
+    assert property (@(posedge i_clk) !i_rst_n || &inv_slot);
+    ap_inv_track :
+    assert property (@(posedge i_clk) !i_rst_n
+        || (inv_track_state && &inv_track_mshr && &inv_track_slot));
     ap_handover_slot :
     assert property (@(posedge i_clk) !i_rst_n || (handover_r ? rise_one : slot_rise == '0));
     ap_track_not_reused :
