@@ -676,11 +676,79 @@ module crl_mshr_file
             && o_status[marker_index[b]].line[BANK_W-1:0] == BANK_W'(b));
   end
 
+  // Command of the last cycle, applied now
+  a_pending_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc_r |-> !merge_r && cmd_r.index < mshr_idx_t'(MSHRS) && !valid_r[INDEX_W'(cmd_r.index)]);
+
+  a_pending_merge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      merge_r |-> cmd_r.index < mshr_idx_t'(MSHRS) && valid_r[INDEX_W'(cmd_r.index)]
+          && targets_r[INDEX_W'(cmd_r.index)] < TARGET_CNT_W'(MSHR_TARGETS)
+          && !(cmd_r.write_target && reads_r[INDEX_W'(cmd_r.index)] != '0));
+
+  a_merge_prev :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      merge_prev_r == merge_r && (!merge_r || merge_prev_index_r == INDEX_W'(cmd_r.index)));
+
+  a_buffer_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      buffer_wr_r == ((alloc_r || merge_r) && cmd_r.write_target)
+          && (!buffer_wr_r || (buffer_wr_index_r == INDEX_W'(cmd_r.index)
+              && buffer_wr_strb_r == cmd_r.wdata.strb && buffer_wr_data_r == cmd_r.wdata.data)));
+
+  // R input queue
+  a_input_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      input_valid_r[input_head_r]
+          ? input_valid_r[!input_head_r] == (input_tail_r == input_head_r)
+          : !input_valid_r[!input_head_r] && input_tail_r == input_head_r);
+
+  a_input_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      &input_valid_r |-> input_id_r[0] != input_id_r[1]);
+
+  for (genvar k = 0; k < BEATS; k++) begin : g_input_checks
+    a_input_select :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        input_valid_r[k] |-> input_select_r[k] == MSHRS'(1) << input_id_r[k]);
+  end
+
   for (genvar m = 0; m < MSHRS; m++) begin : g_entry_checks
     a_targets_max :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         targets_r[m] <= TARGET_CNT_W'(MSHR_TARGETS) && reads_r[m] <= targets_r[m]);
 
+    a_queued_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) queued[m] |-> valid_r[m]);
+  end
+
+  // A slot is taken but not yet loaded exactly in the cycle after the beat, and its jobs are
+  // armed only by the load.
+  for (genvar f = 0; f < FILL_SLOTS; f++) begin : g_slot_checks
+    a_slot_phase :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (load_valid_r && load_slot_r == fill_idx_t'(f))
+            == (u_fill_slots.valid_r[f] && !u_fill_slots.loaded_r[f]));
+
+    a_slot_loaded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_fill_slots.loaded_r[f] |-> u_fill_slots.valid_r[f]);
+
+    a_slot_jobs :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !u_fill_slots.loaded_r[f] |-> !u_fill_slots.bank_due_r[f] && !u_fill_slots.wt_due_r[f]
+            && !u_fill_slots.inval_due_r[f] && !u_fill_slots.inval_wait_r[f]);
+
+    a_slot_inval_wait :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_fill_slots.inval_due_r[f] |-> u_fill_slots.inval_wait_r[f]);
+
+    a_slot_reads :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_fill_slots.read_count_r[f] <= TARGET_CNT_W'(MSHR_TARGETS)
+            && (!u_fill_slots.loaded_r[f]
+                || u_fill_slots.read_next_r[f] <= u_fill_slots.read_count_r[f]));
   end
 `endif
 

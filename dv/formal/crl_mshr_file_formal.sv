@@ -567,8 +567,8 @@ module crl_mshr_file_formal
       end
     end
 
-    queue_head = u_dut.input_head_r;
-    queue_first = u_dut.input_valid_r[queue_head];
+    queue_head   = u_dut.input_head_r;
+    queue_first  = u_dut.input_valid_r[queue_head];
     queue_second = u_dut.input_valid_r[!queue_head];
   end
 
@@ -800,7 +800,33 @@ module crl_mshr_file_formal
   a_handover_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_freed != '0 |=> rise_one);
 
+  a_inv_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_command);
+  a_inv_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_queue);
+  a_inv_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.buffer_wr_r |-> inv_buffer);
+  a_inv_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_load);
+  a_inv_track_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_track_state);
+
+  for (genvar k = 0; k < 2; k++) begin : g_beat
+    a_inv_beat_data :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_dut.input_valid_r[k] |-> inv_beat_data[k]);
+  end
+
   for (genvar m = 0; m < MSHRS; m++) begin : g_entry
+    a_inv_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_entry[m]);
+    a_inv_retire :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        retire_wait_r[m] != '0 |-> beat_head[m] && !merge_prev_r[m]);
+    a_inv_entry_data :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r[m] |-> inv_entry_data[m]);
+    a_inv_track_mshr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r[m] |-> inv_track_mshr[m]);
     a_alloc_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_hit[m] |-> !busy_r[m]);
     a_freed_status :
@@ -832,6 +858,10 @@ module crl_mshr_file_formal
   end
 
   for (genvar f = 0; f < FILL_SLOTS; f++) begin : g_slot
+    a_inv_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_slot[f]);
+    a_inv_track_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_track_slot[f]);
     a_bank_data :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_fill_wr_valid[f] |-> o_fill_wr[f].data[8*track_byte_r+:8] == slot_byte[f]);
