@@ -509,45 +509,45 @@ module crl_mshr_file_formal
   // Invariants
   // The induction step starts from any state that meets the assertions, so these tie each unit
   // register that a property reads to the reference state or to the unit's other registers.
-  logic [INDEX_W-1:0] pend_index;
-  logic [MSHRS-1:0] pend_alloc;
-  logic [MSHRS-1:0] pend_merge;
-  logic [MSHRS-1:0] pend_written;
-  logic [MSHRS-1:0] pend_track;
-  logic [TARGET_CNT_W-1:0] mshr_track_count[MSHRS];
+  logic [     INDEX_W-1:0] pending_index;
+  logic [       MSHRS-1:0] pending_alloc;
+  logic [       MSHRS-1:0] pending_merge;
+  logic [       MSHRS-1:0] pending_written;
+  logic [       MSHRS-1:0] pending_track;
+  logic [TARGET_CNT_W-1:0] mshr_track_count[     MSHRS];
   logic [TARGET_CNT_W-1:0] slot_track_count[FILL_SLOTS];
-  logic queue_head;
-  logic queue_first;
-  logic queue_second;
-  logic [7:0] buffer_byte[MSHRS];
-  logic inv_command;
-  logic inv_queue;
-  logic [MSHRS-1:0] inv_entry;
-  logic [MSHRS-1:0] inv_retire;
-  logic [MSHRS-1:0] inv_entry_data;
-  logic [1:0] inv_beat_data;
-  logic inv_buffer;
-  logic inv_load;
-  logic [FILL_SLOTS-1:0] inv_slot;
-  logic inv_track_state;
-  logic [MSHRS-1:0] inv_track_mshr;
-  logic [FILL_SLOTS-1:0] inv_track_slot;
+  logic                    queue_head;
+  logic                    queue_first;
+  logic                    queue_second;
+  logic [             7:0] buffer_byte     [     MSHRS];
+  logic                    command_ok;
+  logic                    queue_ok;
+  logic [       MSHRS-1:0] entry_ok;
+  logic [       MSHRS-1:0] retire_wait_ok;
+  logic [       MSHRS-1:0] entry_data_ok;
+  logic [             1:0] beat_data_ok;
+  logic                    buffer_ok;
+  logic                    load_ok;
+  logic [  FILL_SLOTS-1:0] slot_ok;
+  logic                    track_state_ok;
+  logic [       MSHRS-1:0] track_mshr_ok;
+  logic [  FILL_SLOTS-1:0] track_slot_ok;
 
   always_comb begin
-    pend_index = INDEX_W'(u_dut.cmd_r.index);
+    pending_index = INDEX_W'(u_dut.cmd_r.index);
     for (int m = 0; m < MSHRS; m++) begin
-      pend_alloc[m] = u_dut.alloc_r && pend_index == INDEX_W'(m);
-      pend_merge[m] = u_dut.merge_r && pend_index == INDEX_W'(m);
-      pend_written[m] = u_dut.buffer_wr_r && u_dut.buffer_wr_index_r == INDEX_W'(m)
+      pending_alloc[m] = u_dut.alloc_r && pending_index == INDEX_W'(m);
+      pending_merge[m] = u_dut.merge_r && pending_index == INDEX_W'(m);
+      pending_written[m] = u_dut.buffer_wr_r && u_dut.buffer_wr_index_r == INDEX_W'(m)
           && u_dut.buffer_wr_strb_r[track_byte_r];
-      pend_track[m] = (pend_alloc[m] || pend_merge[m]) && u_dut.cmd_r.read_target
+      pending_track[m] = (pending_alloc[m] || pending_merge[m]) && u_dut.cmd_r.read_target
           && u_dut.cmd_r.tracker == track_tracker_r;
       buffer_byte[m] = u_dut.u_line_buffer.g_flops.mem_r[m][8*track_byte_r+:8];
 
       // A pending allocation replaces the stale tracker list
-      mshr_track_count[m] = TARGET_CNT_W'(pend_track[m]);
+      mshr_track_count[m] = TARGET_CNT_W'(pending_track[m]);
       for (int k = 0; k < MSHR_TARGETS; k++) begin
-        if (!pend_alloc[m] && TARGET_CNT_W'(k) < u_dut.reads_r[m]
+        if (!pending_alloc[m] && TARGET_CNT_W'(k) < u_dut.reads_r[m]
             && u_dut.trackers_r[m][k] == track_tracker_r) begin
           mshr_track_count[m] += TARGET_CNT_W'(1);
         end
@@ -574,27 +574,27 @@ module crl_mshr_file_formal
 
   // Command of the last cycle, still to be applied by the unit
   always_comb begin
-    inv_command = !(u_dut.alloc_r && u_dut.merge_r) && merge_prev_r == pend_merge
+    command_ok = !(u_dut.alloc_r && u_dut.merge_r) && merge_prev_r == pending_merge
         && u_dut.merge_prev_r == u_dut.merge_r
-        && (!u_dut.merge_r || u_dut.merge_prev_index_r == pend_index)
+        && (!u_dut.merge_r || u_dut.merge_prev_index_r == pending_index)
         && u_dut.buffer_wr_r == ((u_dut.alloc_r || u_dut.merge_r) && u_dut.cmd_r.write_target)
-        && (!u_dut.buffer_wr_r || u_dut.buffer_wr_index_r == pend_index);
+        && (!u_dut.buffer_wr_r || u_dut.buffer_wr_index_r == pending_index);
     if (u_dut.alloc_r) begin
-      inv_command &= u_dut.cmd_r.index < mshr_idx_t'(MSHRS) && !u_dut.valid_r[pend_index]
+      command_ok &= u_dut.cmd_r.index < mshr_idx_t'(MSHRS) && !u_dut.valid_r[pending_index]
           && !(u_dut.cmd_r.read_target && u_dut.cmd_r.write_target)
           && u_dut.cmd_r.way < way_t'(WAY_COUNT);
     end
     if (u_dut.merge_r) begin
-      inv_command &= u_dut.cmd_r.index < mshr_idx_t'(MSHRS) && u_dut.valid_r[pend_index]
-          && u_dut.targets_r[pend_index] < TARGET_CNT_W'(MSHR_TARGETS)
+      command_ok &= u_dut.cmd_r.index < mshr_idx_t'(MSHRS) && u_dut.valid_r[pending_index]
+          && u_dut.targets_r[pending_index] < TARGET_CNT_W'(MSHR_TARGETS)
           && u_dut.cmd_r.read_target != u_dut.cmd_r.write_target
-          && !(u_dut.cmd_r.write_target && u_dut.reads_r[pend_index] != '0);
+          && !(u_dut.cmd_r.write_target && u_dut.reads_r[pending_index] != '0);
     end
   end
 
   // R input queue against the beats in arrival order
   always_comb begin
-    inv_queue = (queue_first ? (queue_second ? u_dut.input_tail_r == queue_head
+    queue_ok = (queue_first ? (queue_second ? u_dut.input_tail_r == queue_head
                                              : u_dut.input_tail_r != queue_head)
                              : (!queue_second && u_dut.input_tail_r == queue_head))
         && beat_count_r == {1'b0, queue_first} + {1'b0, queue_second}
@@ -602,7 +602,7 @@ module crl_mshr_file_formal
         && (!queue_second || beat_order_r[1] == u_dut.input_id_r[!queue_head])
         && !(queue_first && queue_second && u_dut.input_id_r[0] == u_dut.input_id_r[1]);
     for (int k = 0; k < 2; k++) begin
-      inv_queue &= !u_dut.input_valid_r[k]
+      queue_ok &= !u_dut.input_valid_r[k]
           || u_dut.input_select_r[k] == MSHRS'(1) << u_dut.input_id_r[k];
     end
   end
@@ -610,39 +610,39 @@ module crl_mshr_file_formal
   // Entry state against the reference
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
-      inv_entry[m] = busy_r[m] == (u_dut.valid_r[m] || pend_alloc[m])
+      entry_ok[m] = busy_r[m] == (u_dut.valid_r[m] || pending_alloc[m])
           && u_dut.reads_r[m] <= u_dut.targets_r[m]
           && u_dut.targets_r[m] <= TARGET_CNT_W'(MSHR_TARGETS)
           && (!u_dut.queued[m] || u_dut.valid_r[m]);
       if (busy_r[m]) begin
-        inv_entry[m] &= targets_r[m] == o_status[m].targets
+        entry_ok[m] &= targets_r[m] == o_status[m].targets
             && has_read_r[m] == o_status[m].has_read
-            && marked_r[m] == (pend_alloc[m] ? u_dut.cmd_r.no_allocate : u_dut.marked_r[m])
+            && marked_r[m] == (pending_alloc[m] ? u_dut.cmd_r.no_allocate : u_dut.marked_r[m])
             && r_seen_r[m] == u_dut.queued[m] && (!r_seen_r[m] || ar_sent_r[m])
             && (!ar_sent_r[m] || u_dut.valid_r[m]);
       end
 
       // A wait starts only behind a merge of the cycle of the R beat
-      inv_retire[m] = retire_wait_r[m] == '0 || (beat_head[m] && !merge_prev_r[m]);
+      retire_wait_ok[m] = retire_wait_r[m] == '0 || (beat_head[m] && !merge_prev_r[m]);
 
       // Merged write bytes and the fields that the slot takes over
-      inv_entry_data[m] = !busy_r[m]
+      entry_data_ok[m] = !busy_r[m]
           || (set_r[m] == set_t'(o_status[m].line[SET_W-1:0]) && way_r[m] == o_status[m].way
               && bank_r[m] == o_status[m].line[BANK_W-1:0]
-              && written_r[m] == (pend_written[m]
-                                  || (!pend_alloc[m] && u_dut.strb_r[m][track_byte_r]))
-              && (!written_r[m] || written_byte_r[m] == (pend_written[m]
+              && written_r[m] == (pending_written[m]
+                                  || (!pending_alloc[m] && u_dut.strb_r[m][track_byte_r]))
+              && (!written_r[m] || written_byte_r[m] == (pending_written[m]
                   ? u_dut.buffer_wr_data_r[8*track_byte_r+:8] : buffer_byte[m])));
     end
 
     // The line buffer write of a pending command carries the command's own bytes
-    inv_buffer = !u_dut.buffer_wr_r
+    buffer_ok = !u_dut.buffer_wr_r
         || (u_dut.buffer_wr_strb_r[track_byte_r] == u_dut.cmd_r.wdata.strb[track_byte_r]
             && u_dut.buffer_wr_data_r[8*track_byte_r+:8]
                 == u_dut.cmd_r.wdata.data[8*track_byte_r+:8]);
 
     for (int k = 0; k < 2; k++) begin
-      inv_beat_data[k] = !u_dut.input_valid_r[k]
+      beat_data_ok[k] = !u_dut.input_valid_r[k]
           || (u_dut.input_data_r[k][8*track_byte_r+:8] == fill_byte_r[u_dut.input_id_r[k]]
               && u_dut.input_error_r[k] == fill_error_r[u_dut.input_id_r[k]]);
     end
@@ -650,10 +650,10 @@ module crl_mshr_file_formal
 
   // Fill slots: taken, loaded one cycle later, freed when done
   always_comb begin
-    inv_load = handover_r == u_dut.load_valid_r
+    load_ok = handover_r == u_dut.load_valid_r
         && (!u_dut.load_valid_r || handover_byte_r == u_dut.load_data[8*track_byte_r+:8]);
     for (int f = 0; f < FILL_SLOTS; f++) begin
-      inv_slot[f] = (u_dut.u_fill_slots.valid_r[f] || !u_dut.u_fill_slots.loaded_r[f])
+      slot_ok[f] = (u_dut.u_fill_slots.valid_r[f] || !u_dut.u_fill_slots.loaded_r[f])
           && (u_dut.u_fill_slots.loaded_r[f] || !(u_dut.u_fill_slots.bank_due_r[f]
               || u_dut.u_fill_slots.wt_due_r[f] || u_dut.u_fill_slots.inval_due_r[f]
               || u_dut.u_fill_slots.inval_wait_r[f]))
@@ -667,27 +667,27 @@ module crl_mshr_file_formal
           && inval_wait_r[f] == (u_dut.u_fill_slots.inval_wait_r[f]
                                  && !u_dut.u_fill_slots.inval_due_r[f]);
       if (u_dut.u_fill_slots.valid_r[f]) begin
-        inv_slot[f] &= u_dut.u_fill_slots.error_r[f] == slot_error[f]
+        slot_ok[f] &= u_dut.u_fill_slots.error_r[f] == slot_error[f]
             && set_t'(u_dut.u_fill_slots.line_r[f][SET_W-1:0]) == slot_set[f]
             && u_dut.u_fill_slots.way_r[f] == slot_way[f];
       end
       if (u_dut.u_fill_slots.loaded_r[f]) begin
-        inv_slot[f] &= u_dut.u_fill_slots.data_r[f][8*track_byte_r+:8] == slot_byte_r[f];
+        slot_ok[f] &= u_dut.u_fill_slots.data_r[f][8*track_byte_r+:8] == slot_byte_r[f];
       end
     end
   end
 
   // The tracked target sits in exactly one place until it is delivered
   always_comb begin
-    inv_track_state = (track_state_r != TRACK_MSHR || busy_r[track_mshr_r])
+    track_state_ok = (track_state_r != TRACK_MSHR || busy_r[track_mshr_r])
         && (track_state_r != TRACK_HANDOVER || u_dut.load_valid_r)
         && (track_state_r != TRACK_SLOT || u_dut.u_fill_slots.loaded_r[track_slot_r]);
     for (int m = 0; m < MSHRS; m++) begin
-      inv_track_mshr[m] = !busy_r[m] || mshr_track_count[m]
+      track_mshr_ok[m] = !busy_r[m] || mshr_track_count[m]
           == TARGET_CNT_W'(track_state_r == TRACK_MSHR && track_mshr_r == INDEX_W'(m));
     end
     for (int f = 0; f < FILL_SLOTS; f++) begin
-      inv_track_slot[f] = slot_track_count[f]
+      track_slot_ok[f] = slot_track_count[f]
           == TARGET_CNT_W'(track_in_slot && track_slot == fill_idx_t'(f));
     end
   end
@@ -726,16 +726,16 @@ module crl_mshr_file_formal
         && o_rdata.data[8*track_byte_r+:8] == (slot_error[track_slot] ? 8'd0 : slot_byte[track_slot]);
   end
 
-  ap_inv_command :
-  assert property (@(posedge i_clk) !i_rst_n || inv_command);
-  ap_inv_queue :
-  assert property (@(posedge i_clk) !i_rst_n || inv_queue);
-  ap_inv_entry :
-  assert property (@(posedge i_clk) !i_rst_n || &inv_entry);
+  ap_pending_command :
+  assert property (@(posedge i_clk) !i_rst_n || command_ok);
+  ap_beat_queue :
+  assert property (@(posedge i_clk) !i_rst_n || queue_ok);
+  ap_entry_state :
+  assert property (@(posedge i_clk) !i_rst_n || &entry_ok);
 
   if (CHECK_CONTROL) begin : g_control
-    ap_inv_retire :
-    assert property (@(posedge i_clk) !i_rst_n || &inv_retire);
+    ap_retire_wait :
+    assert property (@(posedge i_clk) !i_rst_n || &retire_wait_ok);
     ap_alloc_free :
     assert property (@(posedge i_clk) !i_rst_n || !alloc || !busy_r[cmd_index]);
     ap_status :
@@ -756,15 +756,15 @@ module crl_mshr_file_formal
   end
 
   if (CHECK_DELIVERY) begin : g_delivery
-    ap_inv_entry_data :
-    assert property (@(posedge i_clk) !i_rst_n || (&inv_entry_data && &inv_beat_data && inv_buffer));
-    ap_inv_load :
-    assert property (@(posedge i_clk) !i_rst_n || inv_load);
-    ap_inv_slot :
-    assert property (@(posedge i_clk) !i_rst_n || &inv_slot);
-    ap_inv_track :
+    ap_entry_data :
+    assert property (@(posedge i_clk) !i_rst_n || (&entry_data_ok && &beat_data_ok && buffer_ok));
+    ap_line_load :
+    assert property (@(posedge i_clk) !i_rst_n || load_ok);
+    ap_slot_state :
+    assert property (@(posedge i_clk) !i_rst_n || &slot_ok);
+    ap_track_place :
     assert property (@(posedge i_clk) !i_rst_n
-        || (inv_track_state && &inv_track_mshr && &inv_track_slot));
+        || (track_state_ok && &track_mshr_ok && &track_slot_ok));
     ap_handover_slot :
     assert property (@(posedge i_clk) !i_rst_n || (handover_r ? rise_one : slot_rise == '0));
     ap_track_not_reused :
@@ -800,33 +800,33 @@ module crl_mshr_file_formal
   a_handover_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_freed != '0 |=> rise_one);
 
-  a_inv_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_command);
-  a_inv_queue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_queue);
-  a_inv_buffer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.buffer_wr_r |-> inv_buffer);
-  a_inv_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_load);
-  a_inv_track_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_track_state);
+  a_pending_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) command_ok);
+  a_beat_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_ok);
+  a_buffer_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.buffer_wr_r |-> buffer_ok);
+  a_line_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_ok);
+  a_track_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_state_ok);
 
   for (genvar k = 0; k < 2; k++) begin : g_beat
-    a_inv_beat_data :
+    a_beat_data :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        u_dut.input_valid_r[k] |-> inv_beat_data[k]);
+        u_dut.input_valid_r[k] |-> beat_data_ok[k]);
   end
 
   for (genvar m = 0; m < MSHRS; m++) begin : g_entry
-    a_inv_entry :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_entry[m]);
-    a_inv_retire :
+    a_entry_state :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_ok[m]);
+    a_retire_wait :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         retire_wait_r[m] != '0 |-> beat_head[m] && !merge_prev_r[m]);
-    a_inv_entry_data :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r[m] |-> inv_entry_data[m]);
-    a_inv_track_mshr :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r[m] |-> inv_track_mshr[m]);
+    a_entry_data :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r[m] |-> entry_data_ok[m]);
+    a_track_mshr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r[m] |-> track_mshr_ok[m]);
     a_alloc_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_hit[m] |-> !busy_r[m]);
     a_freed_status :
@@ -858,10 +858,10 @@ module crl_mshr_file_formal
   end
 
   for (genvar f = 0; f < FILL_SLOTS; f++) begin : g_slot
-    a_inv_slot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_slot[f]);
-    a_inv_track_slot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_track_slot[f]);
+    a_slot_state :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_ok[f]);
+    a_track_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) track_slot_ok[f]);
     a_bank_data :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_fill_wr_valid[f] |-> o_fill_wr[f].data[8*track_byte_r+:8] == slot_byte[f]);
