@@ -57,9 +57,10 @@ Verification gaps
   equivalent. m02 sets a register whose reset value cannot reach an output, and eqy cannot prove a
   difference that holds only in the first cycle after reset. The Verification document, under
   Mutants, has the results.
-- The MSHR file proofs (``make formal``) are bounded, because PDR did not finish on them within
-  20 minutes. The read tracker proofs are unbounded. Depths and reasons are in the
-  Verification document, under Formal.
+- The formal proofs (``make formal``) cover the MSHR file and the read tracker alone, at 4 MSHRs,
+  4 ways and 4 tracker entries. The MSHR file proofs rest on invariants of the unit's own state,
+  and the AR queue, the MSHR permits and the tag pipeline around the unit have none. The
+  Verification document, under Formal, lists what is not proved.
 - The top-level R-1 test (``test_r1_clean_victim_refill_behind_queued_hit``) checks data, but with
   a four-entry bank queue a design without the fill marker would probably still pass it. The bank
   testbench covers the case (``clean_victim_refill``), and it fails when its fill is driven before

@@ -198,19 +198,23 @@ with registers in the harness for anything that spans cycles, and the simulation
 concurrent SVA form of the same rule. The simulator runs each harness under a random testbench of
 6,000 cycles on two seeds.
 
-The read tracker tasks are proved unbounded with ABC's PDR engine (sby mode ``prove``, engine
-``abc pdr``), so they hold in every state reachable from reset. The MSHR file tasks are bounded
-model checks, which hold for every input sequence up to the depth given, counted in clock cycles
-from reset. Reset is applied only in the first cycle of every trace. A full MSHR life (allocation,
-AR, R beat, beat taken with hand-over, slot load and delivery) takes six cycles when the harness's
-memory answers in the cycle after the AR, which is its shortest latency. A cover run of the
-``delivery_low`` harness reached the first delivery at step 6, with reset in step 0 and the
-allocation in step 1. A merge in the cycle of the R handshake holds the take back by one cycle,
-so such a life takes seven. A depth of 14 therefore holds two complete lives of an MSHR at that
-latency, with merges, the reuse of a freed MSHR and contention for the slots, and a depth of 16
-adds the two-cycle retire window to two lives. Longer memory latencies are covered only as far as
-the depth reaches. The result of each task names its mode and engine, for example
-``PASS prove (abc pdr) in 57s`` or ``PASS bmc depth 14 (smtbmc bitwuzla) in 107s``.
+Every task is proved unbounded (sby mode ``prove``), so it holds in every state reachable from
+reset. Reset is applied in the first cycle of every trace. The read tracker tasks use ABC's PDR
+engine (``abc pdr``). The MSHR file tasks use k-induction of depth 2 with the SMT solver
+Bitwuzla (``smtbmc bitwuzla``). The base case checks that no assertion fails in the first two
+cycles after reset, and the induction step checks that no assertion can fail in the cycle after
+any two cycles in which all of them held, whether or not reset can reach those cycles. The
+properties alone are not inductive, because the step may start from a state that no run reaches,
+such as a queued beat whose MSHR is free. The MSHR file harness therefore adds the invariants
+below, which tie every unit register that a property reads to the reference state or to the
+unit's other registers. Each invariant is an assertion of its own and is proved with the rest.
+The step does not close at a depth of 1. PDR did not finish on the MSHR file within 20 minutes
+per task, and with Yices in place of Bitwuzla each delivery task took three to four minutes.
+
+The result of each task names its mode and engine, for example ``PASS prove (abc pdr) in 57s`` or
+``PASS prove depth 2 (smtbmc bitwuzla) in 24s``. A run of ``make formal`` with three proofs at a
+time took 295 s on the shared 8-core machine at a load average of about 35. The MSHR file tasks
+took 21 to 32 s each, the read tracker tasks 159 to 261 s and the simulation half a few seconds.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -220,7 +224,7 @@ the depth reaches. The result of each task names its mode and engine, for exampl
      - Mode
      - Properties
    * - MSHR ``control``
-     - bmc, depth 16
+     - prove, k-induction depth 2
      - ALLOC lands only in a free MSHR. The status (valid, target count, has-read) matches the
        reference and never shows more than four targets. A merge lands in an MSHR that is still
        valid and is not released in the cycle the merge is applied. No write merges behind a read
@@ -230,7 +234,7 @@ the depth reaches. The result of each task names its mode and engine, for exampl
        with its marker done, is released within 2 cycles in which a fill slot is free (cycles
        with every slot busy are not counted). A bound of 1 fails.
    * - MSHR ``delivery_low``, ``delivery_high``
-     - bmc, depth 14
+     - prove, k-induction depth 2
      - One read target, picked by a symbolic tracker index, is delivered on ``o_rdata`` exactly
        once, and only after its MSHR was handed over. Its slot is not freed and its MSHR is not
        allocated again before that. Exactly one slot turns valid after each hand-over. The
@@ -256,14 +260,16 @@ the depth reaches. The result of each task names its mode and engine, for exampl
        The ``order`` task checks these too.
 
 We checked that the new checks can fail. With the MSHR's stored way taken from the line address
-instead of the command, ``delivery_low`` fails on the fill write's set and way at step 8. Mutant
+instead of the command, a bounded run of ``delivery_low`` fails ``ap_entry_data`` at step 4, ahead
+of the fill write's set and way, which failed at step 8 before the invariants were added. Mutant
 m12 made PDR fail ``order`` at step 6, but its line went away when the tracker changed from a
 successor to a predecessor index. With the predecessor index of a new tracker entry pointing one
 entry off, on a copy of the RTL, ``order`` fails the chain check at step 6 and ``state`` fails it
 at step 7.
 
 Each MSHR rule that follows the release at the fill beat was also run against a one-line change
-of the MSHR file on a copy of the RTL, in ``control`` and on seed 1 of the simulation:
+of the MSHR file on a copy of the RTL, in a bounded run of ``control`` and on seed 1 of the
+simulation. With the invariants in place the same rules still fail at the same steps:
 
 .. list-table:: Changed MSHR file against the restated rules
    :header-rows: 1
@@ -284,6 +290,103 @@ of the MSHR file on a copy of the RTL, in ``control`` and on seed 1 of the simul
    * - Take held back by a merge into any MSHR
      - retire bound fails at step 7
      - retire bound fails
+
+Invariants of the MSHR file
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit applies a command one cycle after the tag pipeline sends it, so most invariants compare
+the reference with the unit's registers plus the command still pending in ``cmd_r``. The
+``control`` task proves the first four, and the delivery tasks prove all but ``ap_retire_wait``.
+
+.. list-table:: Invariants
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Assertion
+     - Holds in every reachable state
+   * - ``ap_pending_command``
+     - A pending ALLOC names a free MSHR and a way below ``WAY_COUNT``. A pending MERGE names a
+       valid MSHR with fewer than four targets, and a write only while the MSHR has no read
+       target. The merge flag and index kept for the fill beat, the reference's merge of the last
+       cycle and the line buffer write all match the pending command.
+   * - ``ap_beat_queue``
+     - The R input queue's head, tail and valid bits agree, its two beats name different MSHRs,
+       each row's one-hot select matches its index, and it holds the reference's beats in arrival
+       order.
+   * - ``ap_entry_state``
+     - An MSHR is busy in the reference exactly when it is valid or its ALLOC is pending, and a
+       queued beat belongs to a valid MSHR. The read count never passes the target count, which
+       never passes four. A busy MSHR shows the reference's target count, has-read flag and
+       marker state, and its beat is queued exactly when the reference has seen its R beat.
+   * - ``ap_retire_wait``
+     - An MSHR whose retire wait has started is still the oldest beat and had no merge in the
+       last cycle.
+   * - ``ap_entry_data``
+     - A busy MSHR holds the set, way and bank of its ALLOC. Its strobe bit for the tracked byte
+       is set exactly when a merged write covered that byte, and the line buffer row (or the
+       buffer write still on its way) holds the last such byte. A queued beat holds the memory
+       byte and error that the reference saw at its R handshake.
+   * - ``ap_line_load``
+     - The merged line is loaded exactly one cycle after each hand-over, with the byte that the
+       reference expected at the hand-over.
+   * - ``ap_slot_state``
+     - A fill slot is valid but not loaded exactly in the cycle after it was taken, which is the
+       cycle its status turns valid. It has no job before its load, an invalidate still to send
+       is also awaited, and the next read never passes the read count, which never passes four.
+       A valid slot holds the error, set and way of its fill, and a loaded slot holds the
+       expected byte.
+   * - ``ap_track_place``
+     - The tracked target is listed exactly once, in the MSHR or the fill slot that the reference
+       names and among the reads not yet sent, and nowhere else.
+
+A released MSHR keeps its target count, strobes and tracker list until the next ALLOC overwrites
+them, and its status shows it as free, so no invariant constrains those fields of a free MSHR.
+The parts of these invariants that concern the unit alone are also assertions at the end of the
+MSHR file (``a_pending_alloc``, ``a_pending_merge``, ``a_merge_prev``, ``a_buffer_pending``,
+``a_input_order``, ``a_input_distinct``, ``a_input_select``, ``a_queued_valid`` and the fill slot
+checks ``a_slot_phase``, ``a_slot_loaded``, ``a_slot_jobs``, ``a_slot_inval_wait`` and
+``a_slot_reads``), so every simulation of the unit checks them. The simulation half of
+``make formal`` checks all of them through the harness as concurrent SVA.
+
+Each invariant fails on a one-line change of a copy of the RTL, in a bounded run of depth 12 of
+the task named and on seed 1 of the simulation. The assertions listed for the simulation are the
+first to fail, in order.
+
+.. list-table:: Changed RTL against the invariants
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Change
+     - Proof
+     - Simulation
+   * - Merge flag for the fill beat registered from every command
+     - ``control``: ``ap_pending_command`` at step 3
+     - ``a_pending_command``, ``a_merge_prev``
+   * - Input queue tail never advances
+     - ``control``: ``ap_beat_queue`` at step 5
+     - ``a_beat_queue``, ``a_input_order``, then ``a_entry_state`` and ``a_retire_wait``
+   * - Marker seen in the cycle the ALLOC is applied is dropped
+     - ``control``: ``ap_entry_state`` at step 4
+     - ``a_entry_state``, then ``a_retire``
+   * - ``open`` kept high while the beat is queued
+     - ``control``: ``ap_retire_wait`` at step 6, run with only that assertion kept, because
+       ``ap_closed_after_beat`` fails first at step 5
+     - ``a_closed_after_beat`` first, ``a_retire_wait`` later
+   * - Strobes of a read or prefetch ALLOC taken from its unused write data
+     - ``delivery_low``: ``ap_entry_data`` at step 4
+     - ``a_entry_data``, then ``a_line_load``, ``a_slot_state`` and ``a_bank_data``
+   * - Beat of the merged line read from the queue tail
+     - ``delivery_low``: ``ap_line_load`` at step 6
+     - ``a_line_load``, then ``a_slot_state`` and ``a_bank_data``
+   * - Fill slot never waits for its invalidate to complete
+     - ``delivery_low``: ``ap_slot_state`` at step 7
+     - ``a_slot_state``, ``a_slot_inval_wait``
+   * - Merged read tracker written at the target count instead of the read count
+     - ``delivery_low``: ``ap_track_place`` at step 5
+     - ``a_track_mshr``, ``a_track_slot``, then ``a_track_not_lost``
+
+Under ``make formal`` itself such a change shows as an induction step that fails, so the task
+ends undecided and counts as failed. The bounded runs give the shortest trace from reset instead.
 
 Sizes and assumptions
 ~~~~~~~~~~~~~~~~~~~~~
@@ -310,17 +413,14 @@ way count.
 What is not proved
 ~~~~~~~~~~~~~~~~~~
 
-The MSHR file tasks are bounded. PDR on the ``control`` and ``delivery_low`` tasks did not
-finish within 20 minutes each (it had reached frame 14 and frame 11). k-induction of depth 16 on
-an earlier form of ``control`` (sby mode ``prove`` with smtbmc) ended undecided, because its
-induction step failed on the retire bound from a state that reset cannot reach. It has not been
-tried on the current ``control`` task or on the delivery tasks. The fill slots' bank write, read
-data and write-through ports are checked only for the tracked byte and target and the set and
-way, the error write-through data and the AR order are not checked, and the tag pipeline, banks
-and WBB around these units are not part of any proof. Progress of a fill slot after hand-over depends on the ready inputs and is not bounded.
-For the same reason the retire bound does not count cycles in which every fill slot is busy, and
-an MSHR whose beat waits behind an older beat with a late marker is bounded only once it is at
-the head.
+The fill slots' bank write, read data and write-through ports are checked only for the tracked
+byte and target and the set and way. The error write-through data and the AR order are not
+checked, and the AR queue and the MSHR permits enter the proof only through the input contract,
+with no invariant of their own. The tag pipeline, banks and WBB around these units are not part
+of any proof. Progress of a fill slot after hand-over depends on the ready inputs and is not
+bounded. For the same reason the retire bound does not count cycles in which every fill slot is
+busy, and an MSHR whose beat waits behind an older beat with a late marker is bounded only once
+it is at the head.
 
 Tag pipeline hazard tests
 -------------------------

@@ -85,7 +85,7 @@ calls `make ci`.
 | `make test` | unit testbenches and the cocotb top-level suite on both builds and the small build |
 | `make elab` | synthesis lint of the whole design: no latch, loop, undriven or multiply driven net |
 | `make coverage` | line and branch coverage of the suite under Verilator, and the test plan's cover points |
-| `make formal` | proofs of MSHR merging (bounded) and read ordering (unbounded) at 4 MSHRs and 4 ways, and the same properties in simulation |
+| `make formal` | unbounded proofs of MSHR merging and read ordering at 4 MSHRs and 4 ways, and the same properties in simulation |
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` against their tests (`make mutants-ci` runs the rows of the units listed for CI) |
 | `make isolation` | the partition isolation target on the 256-set build |
 | `make model` | the two Murphi protocol models (needs Debian's `rumur`; not run in CI) |
