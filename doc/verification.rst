@@ -388,6 +388,34 @@ first to fail, in order.
 Under ``make formal`` itself such a change shows as an induction step that fails, so the task
 ends undecided and counts as failed. The bounded runs give the shortest trace from reset instead.
 
+The unit's own assertions were run the same way on seed 1 of the simulation. Each fails on one
+of the changes above or on one of these:
+
+.. list-table:: Changed RTL against the unit's assertions
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Change
+     - Fails
+   * - Free index still offered while its ALLOC is pending
+     - ``a_pending_alloc``, and ``a_input_distinct`` once both MSHRs get a beat
+   * - Line buffer write flag registered from every command
+     - ``a_buffer_pending``
+   * - Row select of a new beat decoded from the row's old index
+     - ``a_input_select``
+   * - A marker also clears the MSHR's valid bit
+     - ``a_queued_valid``
+   * - Fill slot stays loaded after it is done
+     - ``a_slot_loaded``
+   * - Fill slot done while its bank write is still due
+     - ``a_slot_jobs``
+   * - Next read of a fill slot not cleared at the load
+     - ``a_slot_reads``
+
+``a_pending_merge`` fails with ``open`` kept high, ``a_merge_prev`` and ``a_slot_phase`` with the
+merge flag registered from every command, ``a_input_order`` with the tail that never advances and
+``a_slot_inval_wait`` with the slot that never waits for its invalidate.
+
 Sizes and assumptions
 ~~~~~~~~~~~~~~~~~~~~~
 
