@@ -202,7 +202,7 @@ Every task is proved unbounded (sby mode ``prove``), so it holds in every state 
 reset. Reset is applied in the first cycle of every trace. The read tracker tasks use ABC's PDR
 engine (``abc pdr``). The MSHR file tasks use k-induction of depth 2 with the SMT solver
 Bitwuzla (``smtbmc bitwuzla``). The base case checks that no assertion fails in the first two
-cycles after reset, and the induction step checks that no assertion can fail in the cycle after
+cycles of a run, of which the first is reset, and the induction step checks that no assertion can fail in the cycle after
 any two cycles in which all of them held, whether or not reset can reach those cycles. The
 properties alone are not inductive, because the step may start from a state that no run reaches,
 such as a queued beat whose MSHR is free. The MSHR file harness therefore adds the invariants
