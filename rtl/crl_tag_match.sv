@@ -57,6 +57,7 @@ module crl_tag_match
   logic      [WBB_ENTRIES-1:0] wbb_chosen;
   logic      [WBB_ENTRIES-1:0] wbb_taken;
   logic      [WBB_ENTRIES-1:0] wbb_used_r;
+  logic      [WBB_ENTRIES-1:0] wbb_newer           [WBB_ENTRIES];
   logic      [WBB_ENTRIES-1:0] wbb_newer_r         [WBB_ENTRIES];
   logic      [      SET_W-1:0] t1_set;
 
@@ -121,10 +122,15 @@ module crl_tag_match
   assign o_fill_match = (fill_matches != '0);
 
   // WBB allocation order, from the entries that left the free state. Row e holds the entries
-  // allocated after entry e.
+  // allocated after entry e. The rows take an allocation one cycle late, so the compare applies
+  // the entry taken in this cycle itself. A lookup in that cycle would otherwise see the new
+  // entry's rows from its last use and pick an older entry of the line.
   always_comb begin
     for (int entry = 0; entry < WBB_ENTRIES; entry++) begin
       wbb_taken[entry] = (i_wbb_status[entry].state != WBB_FREE) && !wbb_used_r[entry];
+    end
+    for (int entry = 0; entry < WBB_ENTRIES; entry++) begin
+      wbb_newer[entry] = wbb_taken[entry] ? '0 : (wbb_newer_r[entry] | wbb_taken);
     end
   end
 
@@ -136,12 +142,8 @@ module crl_tag_match
       end
     end else begin
       for (int entry = 0; entry < WBB_ENTRIES; entry++) begin
-        wbb_used_r[entry] <= (i_wbb_status[entry].state != WBB_FREE);
-        if (wbb_taken[entry]) begin
-          wbb_newer_r[entry] <= '0;
-        end else begin
-          wbb_newer_r[entry] <= wbb_newer_r[entry] | wbb_taken;
-        end
+        wbb_used_r[entry]  <= (i_wbb_status[entry].state != WBB_FREE);
+        wbb_newer_r[entry] <= wbb_newer[entry];
       end
     end
   end
@@ -156,7 +158,7 @@ module crl_tag_match
       wbb_unsent[entry] = wbb_matches[entry] && (i_wbb_status[entry].state != WBB_SENT);
     end
     for (int entry = 0; entry < WBB_ENTRIES; entry++) begin
-      wbb_chosen[entry] = wbb_matches[entry] && ((wbb_matches & wbb_newer_r[entry]) == '0);
+      wbb_chosen[entry] = wbb_matches[entry] && ((wbb_matches & wbb_newer[entry]) == '0);
       if (wbb_chosen[entry]) begin
         o_wbb_index |= wbb_idx_t'(entry);
       end
