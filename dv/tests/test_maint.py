@@ -1130,6 +1130,79 @@ async def test_mr1_clean_then_eviction_of_one_way(dut):
     env.finish()
 
 
+# Read of a line close behind the miss that evicts it, while its cleaned copy is being written
+async def read_behind_eviction_round(env, set_index, gap):
+    owner = user_bits(part=0, core=0)
+    other = user_bits(part=2, core=2)
+    way = 3
+    await reg_write(env, PART_CONFIG + PART_STRIDE * 2, 1 << way)
+    await fill_serial(env, set_index, way, owner, 0x1B00, dirty=False)
+    line = (await fill_serial(env, set_index, 1, owner, 0x1B10))[0]
+    if env.model.line_state(line)["way"] != way:
+        env.fail(f"model placed {line:#x} in way {env.model.line_state(line)['way']}, the case needs {way}")
+    writes = len(env.mem.write_log)
+
+    # The clean's write-back of L is sent and its B held back
+    env.mem.write_latency = 600
+    run = await start_command(env, OP_CLEAN, SCOPE_LINE, set_index=set_index, way=way)
+    cleaned = [data for written, data, _ in run.outcome.mem_writes if written == line]
+    if len(cleaned) != 1:
+        env.fail(f"model: the {run.name} does not write {line:#x} back")
+    for _ in range(400):
+        if line in env.mem.writes_in_flight.values():
+            break
+        await RisingEdge(env.clock)
+    else:
+        env.fail(f"{run.name}: write-back of {line:#x} not sent within 400 cycles")
+
+    # Write hit, then partition 2 evicts L from its only way with the read of L gap cycles behind
+    env.sb.use_model = False
+    data = random_line_data(env.rng)
+    outcome = env.model.serial_write(line, data, PARTIAL, owner)
+    if outcome.kind != "hit":
+        env.fail(f"model: the partial write of {line:#x} is a {outcome.kind}, the case needs a hit")
+    await env.wait_request(env.up.write(line, data, PARTIAL, ident=2, user=owner))
+    newcomer = fresh_lines(env, set_index, 1, 0x1B80)[0]
+    outcome = env.model.serial_read(newcomer, other)
+    evicted = [data for written, data, _ in outcome.mem_writes if written == line]
+    if outcome.victim != line or len(evicted) != 1:
+        env.fail(f"model: the miss of {newcomer:#x} by partition 2 does not evict dirty {line:#x}")
+    if line not in env.mem.writes_in_flight.values():
+        env.fail(f"{run.name}: B of the write-back of {line:#x} came before the miss, the case needs it held")
+    miss = env.up.read(newcomer, ident=3, user=other)
+    miss.expect_data = bytes(outcome.data)
+    await ClockCycles(env.clock, gap)
+    check = env.up.read(line, ident=4, user=owner)
+    check.expect_data = env.model.image(line)
+    await env.wait_request(miss)
+    await env.wait_request(check)
+
+    env.mem.write_latency = 6
+    await wait_done(env, run, walk_limit(env, 2))
+    await env.quiesce()
+    history = [data for _, written, data, _ in env.mem.write_log[writes:] if written == line]
+    if history != cleaned + evicted:
+        env.fail(f"{run.name}: memory saw {len(history)} writes of {line:#x}, expected the cleaned line "
+                 f"and then the evicted one with the partial write")
+    for address in sorted(set(env.mem.lines) | set(env.model.memory)):
+        if env.mem.data(address) != env.model.memory.get(address, bytes(LINE_BYTES)):
+            env.fail(f"{run.name}: memory of {address:#x} differs from the model")
+    env.sb.use_model = True
+    await reg_write(env, PART_CONFIG + PART_STRIDE * 2, 0xFFFF)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_read_behind_eviction_of_cleaned_line(dut):
+    env = maint_env(dut)
+    await env.start()
+
+    # We try several gaps, because the ingress timing decides which one puts the read's WBB
+    # compare in the first cycle of the evicted line's new entry.
+    for gap in range(1, 5):
+        await read_behind_eviction_round(env, 60 + 4 * gap, gap)
+    env.finish()
+
+
 # Walk against a steady stream of reads
 async def steady_reads(env, lines, user, stop, outstanding=8, ident_base=4):
     """Back-to-back reads cycling through lines until stop is set."""
