@@ -743,6 +743,10 @@ touched must then be gone from the cache (or kept, for a clean), and lines out o
    * - ``test_pending_fills_in_scope``
      - Lines whose fills are held when a flush or invalidate starts are handled once the fills land,
        and the command is not done before
+   * - ``test_read_behind_eviction_of_cleaned_line``
+     - A read of a line one to four cycles behind the miss that evicts it into a second WBB entry,
+       while the clean's write-back of the line waits for its B: read data, both write-backs in
+       order, and ``a_newest_unsent_first`` on the lookup in the new entry's first cycle
    * - ``test_invalidate_keeps_wbb_entries``
      - Victims waiting in the WBB, one sent and one unsent, still reach memory during an invalidate
    * - ``test_dr13_start_during_init_walk``
@@ -879,5 +883,6 @@ file ``dv/tests/cases/soak-BUILD-NAME.txt`` holds the seed and the knobs of a ru
 fault, one ``name value`` pair a line (the knobs are listed in ``KNOBS`` of the test), and
 ``make test`` runs every case file on its build. A run that fails only on an RTL assertion, and so
 only in the simulator's exit status, is listed in ``dv/tests/known_failures.txt`` by its run name
-alone (``default/soak-default-join-flush-wbb``). With ``CRL_SOAK_TRACE=1`` a run writes every
-accepted request and register write, with its cycle, to ``soak_trace.txt`` in its run folder.
+alone (``default/soak-1001`` for seed 1001 on the default build). With ``CRL_SOAK_TRACE=1`` a run
+writes every accepted request and register write, with its cycle, to ``soak_trace.txt`` in its run
+folder.

@@ -175,7 +175,7 @@ An invalidate of several lines of one partition moves its count by more than one
 
 While a clean or flush runs, ``i_maint_keep_wbb`` is high, and a full-line write that would allocate over an unsent WBB entry holding data replays with WBB_IDX instead of cancelling it. It allocates once that entry has been sent, so memory receives the old line first and the new one when it is written back.
 
-A line can still have several WBB entries. For example, a line that a clean has written back stays valid, and when it is written again and evicted before that write-back was sent, it has two unsent entries. ``crl_tag_match`` keeps the allocation order of the WBB entries, taken from the entries that leave the free state, and a lookup uses the newest entry of its line, which holds its latest data. The WBB already sends the entries of one line in allocation order, each after the B of the one before.
+A line can still have several WBB entries. For example, a line that a clean has written back stays valid, and when it is written again and evicted before that write-back was sent, it has two unsent entries. ``crl_tag_match`` keeps the allocation order of the WBB entries, taken from the entries that leave the free state, and a lookup uses the newest entry of its line, which holds its latest data. The order registers take a new entry one cycle after it leaves the free state, so in that cycle the compare adds the entry itself as the newest. A read two ops behind the miss that evicts its line compares in that cycle. The WBB already sends the entries of one line in allocation order, each after the B of the one before.
 
 Prefetch feedback
 ~~~~~~~~~~~~~~~~~
