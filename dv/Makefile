@@ -30,11 +30,12 @@ small_CONFIG := crl_default.f 256 16 1 1 1
 # The whole suite runs on both shipped builds, and the tests that do not depend on
 # size run again on the small build, where MSHRs and WBB slots run out sooner.
 SUITE := test_smoke test_serial test_errors test_reset test_review test_random test_perf test_partitions test_protocol \
-	test_predictor test_feedback test_join test_maint
+	test_predictor test_feedback test_join test_maint test_walk test_ready
 COVERAGE_TESTS := test_coverage_regs test_coverage_corners
 default_MODULES := $(SUITE) $(COVERAGE_TESTS)
 lean_MODULES := $(SUITE) $(COVERAGE_TESTS)
-small_MODULES := test_random test_review test_serial test_partitions test_protocol test_maint
+small_MODULES := test_random test_review test_serial test_partitions test_protocol test_maint test_walk \
+	test_ready
 
 config = $(word $(2),$($(1)_CONFIG))
 
