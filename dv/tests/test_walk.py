@@ -1,0 +1,427 @@
+# Bounded maintenance walk: visit count and completion time under WBB and fill contention
+
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge, Timer
+from cocotbext.axi.axi_channels import AxiBTransaction
+
+from crl_env import (FULL_STRB, LINE_BYTES, OKAY, PERIOD_NS, SLVERR, WBB_ENTRIES, first_difference,
+                     random_line_data, user_bits)
+from crl_maint_model import (OP_FLUSH, OP_INVALIDATE, REG_MAINT_STATUS, SCOPE_PARTITION, SCOPE_SLICE, STATUS_BUSY)
+from crl_serial import check_counters, serial_op
+from test_maint import (PART_CONFIG, PART_STRIDE, Placed, expect_reg, fill_serial, fresh_lines, maint_env,
+                        read_all, read_all_racing, reg_read, reg_write, spread, spread_sets, start_command,
+                        wait_done)
+
+REG_MAINT_VISITS = 0x10C
+REG_ERROR_STATUS = 0x020
+WAYS = 16
+WBB_PART_LIMIT = 12
+WALK_WBB_LIMIT = 4
+
+# No walk rate is specified. We allow 8 cycles for each op the walk may send, which is the
+# 16 cycles a set of the maintenance tests for a set without lines in scope.
+OP_CYCLES = 8
+FILL_SLACK = 16
+DRAIN_SLACK = 32
+DONE_SLACK = 400
+
+
+def visit_bound(recorded):
+    """Largest MAINT_VISITS for one command.
+
+    recorded holds, for every set the command walks, the number of ways recorded at its first
+    visit. Each set takes at most one visit per recorded way and the first visit, and each of
+    those ops may be replayed once.
+    """
+    return sum(2 * (1 + 2 * ways) for ways in recorded)
+
+
+def cycle_budget(recorded, fill_wait, drain_wait, write_backs):
+    """Cycles from the start to DONE: every op, a fill wait per recorded way, and one drain per write-back.
+
+    The last drain is the one that completion waits for.
+    """
+    return (OP_CYCLES * visit_bound(recorded) + sum(recorded) * fill_wait + (write_backs + 1) * drain_wait
+            + DONE_SLACK)
+
+
+def recorded_ways(env, lines_in_scope, busy_sets=()):
+    """Ways per set that hold or await a line in scope, with every way of a busy set counted."""
+    recorded = [0] * env.build.sets
+    for line in lines_in_scope:
+        recorded[env.build.set_of(line)] += 1
+    for set_index in busy_sets:
+        recorded[set_index] = WAYS
+    return recorded
+
+
+async def check_walk(env, run, recorded, budget, held=0):
+    """Wait for DONE within the budget, then hold MAINT_VISITS to its bound."""
+    await wait_done(env, run, budget + held)
+    elapsed = run.done_cycle - run.access - held
+    env.dut._log.info(f"{run.name}: DONE after {elapsed} cycles, budget {budget}")
+    env.record(f"{run.name} cycles", elapsed, budget, elapsed <= budget)
+    if elapsed > budget:
+        env.fail(f"{run.name}: DONE after {elapsed} cycles, the budget is {budget}")
+    bound = visit_bound(recorded)
+    visits = await reg_read(env, REG_MAINT_VISITS)
+    env.dut._log.info(f"{run.name}: MAINT_VISITS {visits}, bound {bound}")
+    env.record(f"{run.name} visits", visits, bound, visits <= bound)
+    if visits > bound:
+        env.fail(f"{run.name}: MAINT_VISITS {visits}, the bound is {bound}")
+    if visits == 0:
+        env.fail(f"{run.name}: MAINT_VISITS reads zero after a walk")
+    return visits
+
+
+# Downstream write responses released in bursts
+class BurstGate:
+    """Holds every B until the next release, which comes once every `period` cycles."""
+
+    def __init__(self, env, period):
+        self.env = env
+        self.period = period
+        self.release = Event()
+        env.mem._write_response = self._write_response
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        while True:
+            await ClockCycles(self.env.clock, self.period)
+            release, self.release = self.release, Event()
+            release.set()
+
+    async def _write_response(self, ident, line):
+        mem = self.env.mem
+        await Timer((mem.write_latency - 0.5) * PERIOD_NS, "ns")
+        await self.release.wait()
+        await FallingEdge(self.env.clock)
+        error = line in mem.write_error_lines
+        mem.b.send_nowait(AxiBTransaction(bid=ident, bresp=SLVERR if error else OKAY))
+
+    def stop(self):
+        self.task.cancel()
+        del self.env.mem._write_response
+        self.release.set()
+
+
+class WbbWatch:
+    """Counts downstream writes in flight by the partition of their line, every cycle.
+
+    A write is in flight from its AW and W until its B, so it holds its WBB entry at least that
+    long. Lines that only maintenance writes back give a lower bound of the walk's entries.
+    """
+
+    def __init__(self, env, owner_of, maintenance_lines):
+        self.env = env
+        self.owner_of = owner_of
+        self.maintenance_lines = set(maintenance_lines)
+        self.most = {}
+        self.most_maintenance = 0
+        self.most_total = 0
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        env = self.env
+        while True:
+            await RisingEdge(env.clock)
+            counts = {}
+            maintenance = 0
+            for line in env.mem.writes_in_flight.values():
+                part = self.owner_of(line)
+                counts[part] = counts.get(part, 0) + 1
+                maintenance += line in self.maintenance_lines
+            for part, count in counts.items():
+                self.most[part] = max(self.most.get(part, 0), count)
+                if part is not None and count > WBB_PART_LIMIT:
+                    env.fail(f"{count} writes of partition {part} lines in flight, a partition holds at most "
+                             f"{WBB_PART_LIMIT} WBB entries")
+            self.most_maintenance = max(self.most_maintenance, maintenance)
+            self.most_total = max(self.most_total, len(env.mem.writes_in_flight))
+            if maintenance > WALK_WBB_LIMIT:
+                env.fail(f"{maintenance} maintenance write-backs in flight, the walk holds at most "
+                         f"{WALK_WBB_LIMIT} WBB entries")
+
+
+class Stream:
+    """Misses of one partition to new lines of a few sets, so every set fills and then evicts."""
+
+    def __init__(self, env, part, sets, first_tag, outstanding, read_share=0.0):
+        self.env = env
+        self.part = part
+        self.sets = list(sets)
+        self.tag = first_tag
+        self.outstanding = outstanding
+        self.read_share = read_share
+        self.rng = random.Random(env.build.seed * 1000 + part)
+        self.requests = []
+        self.lines = []
+        self.stop = False
+
+    def pending(self):
+        return sum(not request.done.is_set() for request in self.requests[-4 * self.outstanding:])
+
+    async def run(self):
+        env = self.env
+        user = user_bits(part=self.part, core=self.part)
+        while not self.stop:
+            if self.pending() >= self.outstanding:
+                await RisingEdge(env.clock)
+                continue
+            line = env.build.line_of(self.sets[self.tag % len(self.sets)], self.tag)
+            env.preload(line, random_line_data(self.rng))
+            ident = self.part * 16 + self.tag % 8
+            if self.rng.random() < self.read_share:
+                request = env.up.read(line, ident=ident, user=user)
+            else:
+                request = env.up.write(line, random_line_data(self.rng), FULL_STRB, ident=ident, user=user)
+            self.requests.append(request)
+            self.lines.append(line)
+            self.tag += 1
+            await RisingEdge(env.clock)
+
+    def accepted(self):
+        return sum(request.accept_cycle is not None for request in self.requests)
+
+    def completed(self):
+        return sum(request.done.is_set() for request in self.requests)
+
+
+async def watch_progress(env, stream, window, busy):
+    """Fails when the stream has no request accepted, or none answered, in a window while busy()."""
+    accepted = stream.accepted()
+    completed = stream.completed()
+    while True:
+        await ClockCycles(env.clock, window)
+        if not busy():
+            return
+        now_accepted = stream.accepted()
+        now_completed = stream.completed()
+        if now_accepted == accepted or now_completed == completed:
+            env.fail(f"partition {stream.part}: {now_accepted - accepted} requests accepted and "
+                     f"{now_completed - completed} answered in {window} cycles of the walk")
+        accepted = now_accepted
+        completed = now_completed
+
+
+def other_sets(env, taken, count, first):
+    found = []
+    set_index = first
+    while len(found) < count:
+        if set_index not in taken:
+            found.append(set_index)
+        set_index = (set_index + 1) % env.build.sets
+    return found
+
+
+def check_memory(env, run, lines):
+    for line in lines:
+        expected = env.model.memory.get(line, bytes(LINE_BYTES))
+        if env.mem.data(line) != expected:
+            env.fail(f"{run.name}: memory of {line:#x} differs from the model, "
+                     f"{first_difference(expected, env.mem.data(line))}")
+
+
+async def stop_streams(env, streams, tasks):
+    for stream in streams:
+        stream.stop = True
+    for task in tasks:
+        await task
+    await env.drain()
+    await env.quiesce(limit=200000)
+
+
+# MR-4: every freed entry contested
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_mr4_partition_flush_with_contested_entries(dut):
+    env = maint_env(dut, latency=30)
+    await env.start()
+    period = 160
+    gate = BurstGate(env, period)
+    owner = user_bits(part=1, core=1)
+    walked_sets = spread_sets(env, 12, first=4)
+    dirty = []
+    for set_index in walked_sets:
+        dirty += await fill_serial(env, set_index, 2, owner, 0x3000)
+    busy_sets = other_sets(env, set(walked_sets), 4, env.build.sets // 2 + 1)
+
+    # Partitions 2 and 3 evict their own dirty lines and keep all 16 entries taken
+    streams = [Stream(env, 2, busy_sets[:2], 0x10000, 12), Stream(env, 3, busy_sets[2:], 0x20000, 12)]
+    owners = {set_index: stream.part for stream in streams for set_index in stream.sets}
+    watch = WbbWatch(env, lambda line: 1 if line in dirty else owners.get(env.build.set_of(line)), dirty)
+    tasks = [cocotb.start_soon(stream.run()) for stream in streams]
+    await ClockCycles(env.clock, 6 * period)
+    if watch.most_total < WBB_ENTRIES:
+        env.fail(f"at most {watch.most_total} writes were in flight, the case needs a full WBB")
+
+    run = await start_command(env, OP_FLUSH, SCOPE_PARTITION, part=1)
+    recorded = recorded_ways(env, dirty)
+    budget = cycle_budget(recorded, 0, period + env.mem.write_latency + DRAIN_SLACK, len(dirty))
+    await check_walk(env, run, recorded, budget)
+    await stop_streams(env, streams, tasks)
+    gate.stop()
+    check_memory(env, run, dirty)
+    env.dut._log.info(f"most writes in flight {watch.most}, of them maintenance {watch.most_maintenance}")
+    await read_all(env, dirty)
+    await read_all_racing(env, streams[0].lines[-32:] + streams[1].lines[-32:])
+    await check_counters(env, (1,))
+    env.finish()
+
+
+# WK-1: partition at its WBB limit
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_wk1_flush_of_partition_at_wbb_limit(dut):
+    env = maint_env(dut, latency=30)
+    await env.start()
+    env.mem.write_latency = 300
+    owner = user_bits(part=1, core=1)
+    walked_sets = spread_sets(env, 8, first=3)
+    dirty = []
+    for set_index in walked_sets:
+        dirty += await fill_serial(env, set_index, 3, owner, 0x3100)
+    busy_sets = other_sets(env, set(walked_sets), 2, env.build.sets // 3 + 1)
+
+    # Partition 1 evicts its own dirty lines with slow B, so it sits at 12 entries
+    stream = Stream(env, 1, busy_sets, 0x30000, 16)
+    watch = WbbWatch(env, lambda line: 1 if line in dirty or env.build.set_of(line) in busy_sets else None, dirty)
+    task = cocotb.start_soon(stream.run())
+    await ClockCycles(env.clock, 3 * env.mem.write_latency)
+    if watch.most.get(1, 0) < WBB_PART_LIMIT:
+        env.fail(f"partition 1 reached only {watch.most.get(1, 0)} writes in flight, the case needs "
+                 f"{WBB_PART_LIMIT}")
+
+    run = await start_command(env, OP_FLUSH, SCOPE_PARTITION, part=1)
+    recorded = recorded_ways(env, dirty, busy_sets)
+    write_backs = len(dirty) + WAYS * len(busy_sets)
+    budget = cycle_budget(recorded, 0, env.mem.write_latency + DRAIN_SLACK, write_backs)
+    await check_walk(env, run, recorded, budget)
+    await stop_streams(env, [stream], [task])
+    check_memory(env, run, dirty)
+    env.dut._log.info(f"most writes in flight {watch.most}, of them maintenance {watch.most_maintenance}")
+    env.mem.write_latency = 6
+    await read_all(env, dirty)
+    await read_all_racing(env, stream.lines[-40:])
+    env.finish()
+
+
+# WK-2: slice flush beside another partition's misses
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_wk2_slice_flush_beside_dirty_misses(dut):
+    env = maint_env(dut, latency=30)
+    await env.start()
+    env.mem.write_latency = 200
+    rng = random.Random(env.build.seed * 83)
+    placed = Placed(env)
+    walked_sets = spread_sets(env, 48, first=1)
+    spread(env, placed, [1], walked_sets, 6, rng, kinds=("write", "partial"))
+    await placed.install()
+    dirty = sorted(placed.owner)
+    busy_sets = other_sets(env, set(walked_sets), 4, env.build.sets // 2 + 3)
+
+    # Partition 2 reads and writes new lines throughout. Only the walk writes partition 1's lines
+    # back, so their writes in flight count entries that the walk holds. The walk's write-backs of
+    # partition 2's lines are not told apart from evictions, and the RTL assertions cover those.
+    stream = Stream(env, 2, busy_sets, 0x40000, 12, read_share=0.5)
+    watch = WbbWatch(env, lambda line: 1 if line in placed.owner else 2, dirty)
+    task = cocotb.start_soon(stream.run())
+    await ClockCycles(env.clock, 3 * env.mem.write_latency)
+
+    run = await start_command(env, OP_FLUSH, SCOPE_SLICE)
+    running = {"now": True}
+    progress = cocotb.start_soon(watch_progress(env, stream, 2 * env.mem.write_latency + 400,
+                                                lambda: running["now"]))
+    recorded = recorded_ways(env, dirty, busy_sets)
+    write_backs = len(dirty) + WAYS * len(busy_sets)
+    budget = cycle_budget(recorded, env.mem.latency + FILL_SLACK, env.mem.write_latency + DRAIN_SLACK, write_backs)
+    await check_walk(env, run, recorded, budget)
+    running["now"] = False
+    progress.cancel()
+    await stop_streams(env, [stream], [task])
+    check_memory(env, run, dirty)
+    if watch.most_maintenance < 2:
+        env.fail(f"at most {watch.most_maintenance} maintenance write-backs were in flight, the case needs more")
+    env.dut._log.info(f"most writes in flight {watch.most}, of them maintenance {watch.most_maintenance}")
+    env.mem.write_latency = 6
+    await read_all(env, dirty)
+    await read_all_racing(env, stream.lines[-48:])
+    env.finish()
+
+
+# WK-3: a recorded way whose fill fails, then taken by a write
+async def wk3_case(env, op):
+    owner = user_bits(part=1, core=1)
+    set_index = 9
+    way = 5
+    dirty = await fill_serial(env, set_index, way, owner, 0x3200)
+    elsewhere = []
+    for other in spread_sets(env, 4, first=40):
+        elsewhere += await fill_serial(env, other, 2, owner, 0x3300)
+
+    # Error fill pending in way 5 when the command starts
+    failing = fresh_lines(env, set_index, 1, 0x3400)[0]
+    env.mem.read_error_lines.add(failing)
+    env.model.fill_error(failing)
+    outcome = env.model.serial_read(failing, owner)
+    if outcome.way != way or outcome.resp != "SLVERR":
+        env.fail(f"model: the read of {failing:#x} takes way {outcome.way} with {outcome.resp}, the case needs "
+                 f"way {way} and SLVERR")
+    env.sb.use_model = False
+    env.mem.hold(failing)
+    read = env.up.read(failing, ident=1, user=owner)
+    read.expect_resp = SLVERR
+    read.expect_data = bytes(LINE_BYTES)
+    await env.wait_memory_read(failing)
+    await reg_write(env, PART_CONFIG + PART_STRIDE * 1, 1 << way)
+
+    run = await start_command(env, op, SCOPE_PARTITION, part=1)
+    held_from = env.cycle
+    await ClockCycles(env.clock, OP_CYCLES * visit_bound([0] * (set_index + 1)) + 200)
+    status = await reg_read(env, REG_MAINT_STATUS)
+    if not status & STATUS_BUSY:
+        env.fail(f"{run.name}: MAINT_STATUS {status:#x} while a fill in scope is held, BUSY expected")
+
+    # A write that may only take way 5, accepted after the visit, then the failing fill
+    newcomer = fresh_lines(env, set_index, 1, 0x3500)[0]
+    data = random_line_data(env.rng)
+    outcome = env.model.serial_write(newcomer, data, FULL_STRB, owner)
+    if outcome.way != way:
+        env.fail(f"model: the write of {newcomer:#x} takes way {outcome.way}, the case needs way {way}")
+    write = env.up.write(newcomer, data, FULL_STRB, ident=2, user=owner)
+    await ClockCycles(env.clock, 40)
+    held = env.cycle - held_from
+    env.mem.release(failing)
+    await env.wait_request(read)
+    await env.wait_request(write)
+
+    recorded = recorded_ways(env, dirty + elsewhere + [failing])
+    write_backs = len(dirty + elsewhere) if op == OP_FLUSH else 0
+    budget = cycle_budget(recorded, env.mem.latency + FILL_SLACK, env.mem.write_latency + DRAIN_SLACK, write_backs)
+    await check_walk(env, run, recorded, budget, held)
+    await env.quiesce()
+    env.sb.use_model = True
+    check_memory(env, run, dirty + elsewhere + [failing, newcomer])
+
+    # The write arrived after the visit, so the command leaves it in the cache, dirty.
+    await reg_write(env, PART_CONFIG + PART_STRIDE * 1, 0xFFFF)
+    await serial_op(env, "read", newcomer, user=owner)
+    await read_all(env, dirty + elsewhere)
+    await expect_reg(env, REG_ERROR_STATUS, f"after the {run.name}: ")
+    await check_counters(env, (1,))
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_wk3_partition_flush_with_error_fill(dut):
+    env = maint_env(dut, latency=30)
+    await env.start()
+    await wk3_case(env, OP_FLUSH)
+    env.finish()
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_wk3_partition_invalidate_with_error_fill(dut):
+    env = maint_env(dut, latency=30)
+    await env.start()
+    await wk3_case(env, OP_INVALIDATE)
+    env.finish()
