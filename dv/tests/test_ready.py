@@ -1,5 +1,7 @@
 # Registered upstream readies, the skid registers behind them, and reset at the port
 
+import logging
+
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.axi.axi_channels import AxiAWTransaction, AxiWTransaction
@@ -7,6 +9,9 @@ from cocotbext.axi.axi_channels import AxiAWTransaction, AxiWTransaction
 from crl_env import FULL_STRB, OKAY, Env, Request, random_line_data, to_int, user_bits
 from test_maint import ApbPort
 from test_reset import drive_address
+
+log = logging.getLogger("cocotb.ready")
+log.setLevel(logging.INFO)
 
 READIES = ("s_axi_arready", "s_axi_awready", "s_axi_wready")
 VALIDS = ("s_axi_arvalid", "s_axi_awvalid", "s_axi_wvalid")
@@ -24,8 +29,9 @@ REG_STASH_PART = 0x010
 class ReadyWatch:
     """Fails when an upstream ready is high at an edge where reset is low or the init walk runs."""
 
-    def __init__(self, env):
+    def __init__(self, env, hard=True):
         self.env = env
+        self.report = env.fail if hard else env.soft_fail
         self.since_release = None
         self.edges_in_reset = 0
         self.task = cocotb.start_soon(self._run())
@@ -41,11 +47,11 @@ class ReadyWatch:
                 self.since_release = None
                 self.edges_in_reset += 1
                 if high:
-                    env.fail(f"{', '.join(high)} high at an edge with reset low")
+                    self.report(f"{', '.join(high)} high at an edge with reset low")
                 continue
             self.since_release = 0 if self.since_release is None else self.since_release + 1
             if high and self.since_release < env.build.init_walk:
-                env.fail(f"{', '.join(high)} high {self.since_release} cycles after reset, "
+                self.report(f"{', '.join(high)} high {self.since_release} cycles after reset, "
                          f"inside the {env.build.init_walk}-cycle init walk")
 
 
@@ -194,7 +200,7 @@ async def test_parked_write_beside_read(dut):
     beats.task.cancel()
     if beats.taken != len(writes):
         env.fail(f"{beats.taken} W beats taken for {len(writes)} writes")
-    dut._log.info(f"W beats taken by the time AW parked: {taken_when_parked} of {accepted} accepted AWs, "
+    log.info(f"W beats taken by the time AW parked: {taken_when_parked} of {accepted} accepted AWs, "
                   f"{beats.while_aw_blocked} taken while AW was blocked")
     if parked.resp != OKAY:
         env.fail(f"{parked.describe()}: parked write answered {parked.resp}")
@@ -316,7 +322,7 @@ async def test_requests_on_the_reset_edge(dut):
     high = [name for name, value in seen.items() if value]
     if high:
         env.fail(f"{', '.join(high)} high at the reset edge")
-    dut._log.info(f"readies before the reset edge {before}")
+    log.info(f"readies before the reset edge {before}")
 
     # Nothing from before the reset acted on
     reads = len(env.mem.read_log)

@@ -1,5 +1,6 @@
 # Bounded maintenance walk: visit count and completion time under WBB and fill contention
 
+import logging
 import random
 
 import cocotb
@@ -13,6 +14,10 @@ from crl_serial import check_counters, serial_op
 from test_maint import (PART_CONFIG, PART_STRIDE, Placed, expect_reg, fill_serial, fresh_lines, maint_env,
                         read_all, read_all_racing, reg_read, reg_write, spread, spread_sets, start_command,
                         wait_done)
+from test_ready import ReadyWatch
+
+log = logging.getLogger("cocotb.walk")
+log.setLevel(logging.INFO)
 
 REG_MAINT_VISITS = 0x10C
 REG_ERROR_STATUS = 0x020
@@ -47,6 +52,14 @@ def cycle_budget(recorded, fill_wait, drain_wait, write_backs):
             + DONE_SLACK)
 
 
+async def start(dut, latency=30):
+    env = maint_env(dut, latency=latency)
+    # Ready faults are collected and reported at the end, so the walk checks still run.
+    ReadyWatch(env, hard=False)
+    await env.start()
+    return env
+
+
 def recorded_ways(env, lines_in_scope, busy_sets=()):
     """Ways per set that hold or await a line in scope, with every way of a busy set counted."""
     recorded = [0] * env.build.sets
@@ -61,13 +74,13 @@ async def check_walk(env, run, recorded, budget, held=0):
     """Wait for DONE within the budget, then hold MAINT_VISITS to its bound."""
     await wait_done(env, run, budget + held)
     elapsed = run.done_cycle - run.access - held
-    env.dut._log.info(f"{run.name}: DONE after {elapsed} cycles, budget {budget}")
+    log.info(f"{run.name}: DONE after {elapsed} cycles, budget {budget}")
     env.record(f"{run.name} cycles", elapsed, budget, elapsed <= budget)
     if elapsed > budget:
         env.fail(f"{run.name}: DONE after {elapsed} cycles, the budget is {budget}")
     bound = visit_bound(recorded)
     visits = await reg_read(env, REG_MAINT_VISITS)
-    env.dut._log.info(f"{run.name}: MAINT_VISITS {visits}, bound {bound}")
+    log.info(f"{run.name}: MAINT_VISITS {visits}, bound {bound}")
     env.record(f"{run.name} visits", visits, bound, visits <= bound)
     if visits > bound:
         env.fail(f"{run.name}: MAINT_VISITS {visits}, the bound is {bound}")
@@ -236,8 +249,7 @@ async def stop_streams(env, streams, tasks):
 # MR-4: every freed entry contested
 @cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_mr4_partition_flush_with_contested_entries(dut):
-    env = maint_env(dut, latency=30)
-    await env.start()
+    env = await start(dut)
     period = 160
     gate = BurstGate(env, period)
     owner = user_bits(part=1, core=1)
@@ -263,7 +275,7 @@ async def test_mr4_partition_flush_with_contested_entries(dut):
     await stop_streams(env, streams, tasks)
     gate.stop()
     check_memory(env, run, dirty)
-    env.dut._log.info(f"most writes in flight {watch.most}, of them maintenance {watch.most_maintenance}")
+    log.info(f"most writes in flight {watch.most}, of them maintenance {watch.most_maintenance}")
     await read_all(env, dirty)
     await read_all_racing(env, streams[0].lines[-32:] + streams[1].lines[-32:])
     await check_counters(env, (1,))
@@ -273,8 +285,7 @@ async def test_mr4_partition_flush_with_contested_entries(dut):
 # WK-1: partition at its WBB limit
 @cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_wk1_flush_of_partition_at_wbb_limit(dut):
-    env = maint_env(dut, latency=30)
-    await env.start()
+    env = await start(dut)
     env.mem.write_latency = 300
     owner = user_bits(part=1, core=1)
     walked_sets = spread_sets(env, 8, first=3)
@@ -299,7 +310,7 @@ async def test_wk1_flush_of_partition_at_wbb_limit(dut):
     await check_walk(env, run, recorded, budget)
     await stop_streams(env, [stream], [task])
     check_memory(env, run, dirty)
-    env.dut._log.info(f"most writes in flight {watch.most}, of them maintenance {watch.most_maintenance}")
+    log.info(f"most writes in flight {watch.most}, of them maintenance {watch.most_maintenance}")
     env.mem.write_latency = 6
     await read_all(env, dirty)
     await read_all_racing(env, stream.lines[-40:])
@@ -309,8 +320,7 @@ async def test_wk1_flush_of_partition_at_wbb_limit(dut):
 # WK-2: slice flush beside another partition's misses
 @cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_wk2_slice_flush_beside_dirty_misses(dut):
-    env = maint_env(dut, latency=30)
-    await env.start()
+    env = await start(dut)
     env.mem.write_latency = 200
     rng = random.Random(env.build.seed * 83)
     placed = Placed(env)
@@ -342,7 +352,7 @@ async def test_wk2_slice_flush_beside_dirty_misses(dut):
     check_memory(env, run, dirty)
     if watch.most_maintenance < 2:
         env.fail(f"at most {watch.most_maintenance} maintenance write-backs were in flight, the case needs more")
-    env.dut._log.info(f"most writes in flight {watch.most}, of them maintenance {watch.most_maintenance}")
+    log.info(f"most writes in flight {watch.most}, of them maintenance {watch.most_maintenance}")
     env.mem.write_latency = 6
     await read_all(env, dirty)
     await read_all_racing(env, stream.lines[-48:])
@@ -413,15 +423,13 @@ async def wk3_case(env, op):
 
 @cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_wk3_partition_flush_with_error_fill(dut):
-    env = maint_env(dut, latency=30)
-    await env.start()
+    env = await start(dut)
     await wk3_case(env, OP_FLUSH)
     env.finish()
 
 
 @cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_wk3_partition_invalidate_with_error_fill(dut):
-    env = maint_env(dut, latency=30)
-    await env.start()
+    env = await start(dut)
     await wk3_case(env, OP_INVALIDATE)
     env.finish()
