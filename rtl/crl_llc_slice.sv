@@ -235,6 +235,10 @@ module crl_llc_slice
   logic                                 maint_grant;
   logic                                 maint_done_valid;
   way_mask_t                            maint_remaining;
+  maint_report_t                        maint_report;
+  tag_write_t                           tag_write;
+  walk_wbb_t                            walk_wbb;
+  walk_claim_t                          walk_claim;
 
   crl_ingress #(
       .MSHRS(MSHRS)
@@ -326,6 +330,8 @@ module crl_llc_slice
       .o_maint_done_valid    (maint_done_valid),
       .o_maint_remaining     (maint_remaining),
       .i_maint_keep_wbb      (maint_keep_wbb),
+      .o_maint_report        (maint_report),
+      .o_tag_write           (tag_write),
       .o_bank_req_valid      (bank_req_valid),
       .o_bank_req            (bank_req),
       .i_bank_space          (bank_space),
@@ -335,6 +341,8 @@ module crl_llc_slice
       .i_wbb_part_ok         (wbb_part_ok),
       .o_wbb_cmd_valid       (wbb_cmd_valid),
       .o_wbb_cmd             (wbb_cmd),
+      .i_walk_wbb            (walk_wbb),
+      .o_walk_claim          (walk_claim),
       .o_stat                (stat),
       .o_occupancy           (occupancy),
       .o_replay_event        (replay_event),
@@ -422,6 +430,9 @@ module crl_llc_slice
       .o_free_any    (wbb_free_any),
       .o_free_index  (wbb_free_index),
       .o_part_ok     (wbb_part_ok),
+      .i_walk_busy   (maint_busy),
+      .i_walk_claim  (walk_claim),
+      .o_walk_wbb    (walk_wbb),
       .o_wake        (wbb_wake),
       .o_freed       (wbb_freed),
       .i_victim_valid(victim_valid),
@@ -513,11 +524,13 @@ module crl_llc_slice
       .o_maint_part      (maint_part),
       .i_maint_busy      (maint_busy),
       .i_maint_complete  (maint_complete),
+      .i_maint_visit     (maint_grant),
       .o_irq             (o_irq)
   );
 
   crl_maint #(
-      .SETS(SETS)
+      .SETS (SETS),
+      .MSHRS(MSHRS)
   ) u_maint (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -537,8 +550,13 @@ module crl_llc_slice
       .i_maint_grant     (maint_grant),
       .i_maint_done_valid(maint_done_valid),
       .i_maint_remaining (maint_remaining),
+      .i_maint_report    (maint_report),
+      .i_tag_write       (tag_write),
       .o_maint_keep_wbb  (maint_keep_wbb),
-      .i_wbb_status      (wbb_status)
+      .i_mshr_status     (mshr_status),
+      .i_fill_status     (fill_status),
+      .i_wbb_status      (wbb_status),
+      .i_walk_held       (walk_wbb.held)
   );
 
   crl_feedback #(

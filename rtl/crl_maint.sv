@@ -1,12 +1,15 @@
 // Maintenance engine of the slice. An accepted start first waits until every write that the
 // ingress held at that moment has its final outcome. The engine then walks the sets in
-// ascending order through the tag pipeline with one op in flight, and sends a set again with
-// the ways that its last visit left until none are left. After the walk it waits for the WBB
-// entries present at that moment to drain, and then reports completion.
+// ascending order through the tag pipeline with one op in flight. The first visit of a set
+// records the ways it left, and the set is sent again with those until none are left, once
+// their pending fills have freed and the WBB holds an entry for a refused write-back. A tag
+// write to a recorded way takes it out of the record. After the walk we wait for the WBB
+// entries present at that moment to drain, and then report completion.
 module crl_maint
   import crl_pkg::*;
 #(
-    parameter int unsigned SETS = 2048
+    parameter int unsigned SETS  = 2048,
+    parameter int unsigned MSHRS = 48
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -30,17 +33,24 @@ module crl_maint
     // verilator lint_on UNUSEDSIGNAL
 
     // Tag pipeline
-    output logic      o_maint_valid,
-    output maint_op_t o_maint_op,
-    input  logic      i_maint_grant,
-    input  logic      i_maint_done_valid,
-    input  way_mask_t i_maint_remaining,
-    output logic      o_maint_keep_wbb,
+    output logic          o_maint_valid,
+    output maint_op_t     o_maint_op,
+    input  logic          i_maint_grant,
+    input  logic          i_maint_done_valid,
+    input  way_mask_t     i_maint_remaining,
+    input  maint_report_t i_maint_report,
+    input  tag_write_t    i_tag_write,
+    output logic          o_maint_keep_wbb,
+
+    // Pending fills of the walked set
+    // verilator lint_off UNUSEDSIGNAL
+    input mshr_status_t i_mshr_status[MSHRS],
+    input fill_status_t i_fill_status[FILL_SLOTS],
 
     // WBB entries behind the walk
-    // verilator lint_off UNUSEDSIGNAL
-    input wbb_status_t i_wbb_status[WBB_ENTRIES]
+    input wbb_status_t i_wbb_status[WBB_ENTRIES],
     // verilator lint_on UNUSEDSIGNAL
+    input logic        i_walk_held
 );
 
   localparam int unsigned SET_W = $clog2(SETS);
@@ -57,6 +67,7 @@ module crl_maint
     STATE_GATE,
     STATE_ISSUE,
     STATE_VISIT,
+    STATE_WAIT,
     STATE_SETTLE,
     STATE_DRAIN
   } state_e;
@@ -73,7 +84,21 @@ module crl_maint
   set_t                             set_nxt;
   way_mask_t                        ways_r;
   way_mask_t                        ways_nxt;
+  logic                             first_r;
+  logic                             first_nxt;
   logic                             last_set;
+  logic                             set_done;
+
+  // Record upkeep and waits between visits
+  way_mask_t                        dropped;
+  way_mask_t                        ways_kept;
+  way_mask_t                        recorded;
+  way_mask_t                        fill_busy;
+  way_mask_t                        fill_busy_r;
+  way_mask_t                        fill_wait_r;
+  way_mask_t                        fill_wait_nxt;
+  logic                             wbb_wait_r;
+  logic                             wbb_wait_nxt;
 
   // Start and completion gates
   logic         [TABLE_ENTRIES-1:0] result_done;
@@ -95,22 +120,56 @@ module crl_maint
   end
 
   // A line command visits only its own set
-  assign last_set = scope_r == SCOPE_LINE || set_r == SET_LAST;
+  assign last_set  = scope_r == SCOPE_LINE || set_r == SET_LAST;
+
+  // A tag write to the walked set replaces the lines of its ways, and the new ones came after
+  // the command. The first visit still takes every way, because it covers what it finds.
+  assign dropped   = i_tag_write.valid && i_tag_write.set == set_r ? i_tag_write.ways : '0;
+  assign ways_kept = first_r ? ways_r : ways_r & ~dropped;
+  assign recorded  = i_maint_remaining & ways_kept;
+
+  // Ways of the walked set that wait for a fill, seen one cycle late
+  always_comb begin
+    fill_busy = '0;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (i_mshr_status[m].valid && !i_mshr_status[m].no_allocate &&
+          i_mshr_status[m].line[SET_W-1:0] == set_r[SET_W-1:0]) begin
+        fill_busy[i_mshr_status[m].way] = 1'b1;
+      end
+    end
+    for (int f = 0; f < FILL_SLOTS; f++) begin
+      if (i_fill_status[f].valid && !i_fill_status[f].no_allocate &&
+          i_fill_status[f].line[SET_W-1:0] == set_r[SET_W-1:0]) begin
+        fill_busy[i_fill_status[f].way] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fill_busy_r <= fill_busy;
+  end
 
   // Next state
   always_comb begin
     state_nxt = state_r;
     set_nxt = set_r;
-    ways_nxt = ways_r;
+    ways_nxt = ways_kept;
+    first_nxt = first_r;
+    fill_wait_nxt = fill_wait_r & fill_busy_r & ways_kept;
+    wbb_wait_nxt = wbb_wait_r;
     write_pending_nxt = write_pending_r & ~result_done;
     wbb_pending_nxt = wbb_pending_r & wbb_busy;
     settle_nxt = settle_r;
+    set_done = 1'b0;
 
     unique case (state_r)
       STATE_IDLE: begin
         if (i_start) begin
           state_nxt = STATE_GATE;
           write_pending_nxt = i_write_entries & ~result_done;
+          first_nxt = 1'b1;
+          fill_wait_nxt = '0;
+          wbb_wait_nxt = 1'b0;
           if (i_scope == SCOPE_LINE) begin
             set_nxt  = set_t'(i_set[SET_W-1:0]);
             ways_nxt = WAYS'(1) << i_way;
@@ -133,19 +192,30 @@ module crl_maint
         end
       end
 
+      // A replayed op goes again with the ways still recorded. A decided one leaves the record.
       STATE_VISIT: begin
         if (i_maint_done_valid) begin
-          if (i_maint_remaining != '0) begin
+          if (!i_maint_report.decided) begin
+            set_done  = ways_kept == '0;
             state_nxt = STATE_ISSUE;
-            ways_nxt  = i_maint_remaining;
-          end else if (last_set) begin
-            state_nxt  = STATE_SETTLE;
-            settle_nxt = SETTLE_W'(SETTLE_CYCLES - 1);
           end else begin
-            state_nxt = STATE_ISSUE;
-            set_nxt   = set_r + 1'b1;
-            ways_nxt  = '1;
+            set_done = recorded == '0;
+            first_nxt = 1'b0;
+            ways_nxt = recorded;
+            fill_wait_nxt = i_maint_report.pending & recorded;
+            wbb_wait_nxt = i_maint_report.wbb_wait;
+            state_nxt = STATE_WAIT;
           end
+        end
+      end
+
+      // Wait for the recorded fills and the held WBB entry, or move on once no way is left
+      STATE_WAIT: begin
+        if (ways_kept == '0) begin
+          set_done = 1'b1;
+        end else if (fill_wait_r == '0 && (!wbb_wait_r || i_walk_held)) begin
+          state_nxt = STATE_ISSUE;
+          wbb_wait_nxt = 1'b0;
         end
       end
 
@@ -169,6 +239,21 @@ module crl_maint
         state_nxt = STATE_IDLE;
       end
     endcase
+
+    // Next set, or the end of the walk
+    if (set_done) begin
+      fill_wait_nxt = '0;
+      wbb_wait_nxt  = 1'b0;
+      if (last_set) begin
+        state_nxt  = STATE_SETTLE;
+        settle_nxt = SETTLE_W'(SETTLE_CYCLES - 1);
+      end else begin
+        state_nxt = STATE_ISSUE;
+        set_nxt   = set_r + 1'b1;
+        ways_nxt  = '1;
+        first_nxt = 1'b1;
+      end
+    end
   end
 
   // Control state
@@ -178,11 +263,15 @@ module crl_maint
       write_pending_r <= '0;
       wbb_pending_r   <= '0;
       settle_r        <= '0;
+      fill_wait_r     <= '0;
+      wbb_wait_r      <= 1'b0;
     end else begin
       state_r         <= state_nxt;
       write_pending_r <= write_pending_nxt;
       wbb_pending_r   <= wbb_pending_nxt;
       settle_r        <= settle_nxt;
+      fill_wait_r     <= fill_wait_nxt;
+      wbb_wait_r      <= wbb_wait_nxt;
     end
   end
 
@@ -193,15 +282,23 @@ module crl_maint
       scope_r <= i_scope;
       part_r  <= i_part;
     end
-    set_r  <= set_nxt;
-    ways_r <= ways_nxt;
+    set_r   <= set_nxt;
+    ways_r  <= ways_nxt;
+    first_r <= first_nxt;
   end
 
   // Outputs
   assign o_busy = state_r != STATE_IDLE;
   assign o_complete = state_r == STATE_DRAIN && wbb_pending_r == '0;
   assign o_maint_valid = state_r == STATE_ISSUE;
-  assign o_maint_op = '{kind: kind_r, scope: scope_r, set: set_r, part: part_r, ways: ways_r};
+  assign o_maint_op = '{
+          kind: kind_r,
+          scope: scope_r,
+          set: set_r,
+          part: part_r,
+          ways: ways_r,
+          first: first_r
+      };
   assign o_maint_keep_wbb = o_busy && kind_r != MAINT_INVALIDATE;
 
   // Commands from the registers
@@ -212,16 +309,19 @@ module crl_maint
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start |-> i_kind != MAINT_NONE && i_scope inside {SCOPE_LINE, SCOPE_PART, SCOPE_ALL});
 
-  // One op in flight, offered only after the start gate
+  // One op in flight, offered only after the start gate and the waits
   a_op_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_maint_valid |-> o_busy && write_pending_r == '0);
+      o_maint_valid |-> o_busy && write_pending_r == '0 && fill_wait_r == '0);
 
+  // A held op keeps its fields, and later visits may only lose ways to tag writes
   a_op_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_maint_valid && !i_maint_grant |=> o_maint_valid && $stable(
-      o_maint_op
-  ));
+      {o_maint_op.kind, o_maint_op.scope, o_maint_op.set, o_maint_op.part, o_maint_op.first}
+  ) && (o_maint_op.ways & ~$past(
+      o_maint_op.ways
+  )) == '0);
 
   a_grant_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_maint_grant |-> o_maint_valid);
@@ -230,9 +330,18 @@ module crl_maint
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_maint_done_valid |-> state_r == STATE_VISIT);
 
-  a_remaining_subset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_maint_done_valid |-> (i_maint_remaining & ~ways_r) == '0);
+  // The record only shrinks between the visits of a set
+  a_record_shrinks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy && !first_r && $past(
+      o_busy && !first_r
+  ) && set_r == $past(
+      set_r
+  ) |-> (ways_r & ~$past(
+      ways_r
+  )) == '0);
+
+  a_wait_within_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fill_wait_r & ~ways_r) == '0);
 
   // Walk order
   a_set_in_range :
@@ -241,7 +350,7 @@ module crl_maint
 
   a_set_ascending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_valid && $past(
-      state_r == STATE_VISIT
+      state_r inside {STATE_VISIT, STATE_WAIT}
   ) |-> o_maint_op.set == $past(
       set_r
   ) || o_maint_op.set == $past(
@@ -250,20 +359,26 @@ module crl_maint
 
   a_first_visit_every_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_maint_valid && o_maint_op.scope != SCOPE_LINE && $past(
-      state_r == STATE_VISIT
+      o_maint_valid && o_maint_op.scope != SCOPE_LINE && o_maint_op.first |-> o_maint_op.ways == '1);
+
+  a_new_set_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_valid && $past(
+      state_r inside {STATE_VISIT, STATE_WAIT}
   ) && o_maint_op.set != $past(
       set_r
-  ) |-> o_maint_op.ways == '1);
+  ) |-> o_maint_op.first);
 
   a_line_one_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_maint_valid && o_maint_op.scope == SCOPE_LINE |-> $onehot(
+      o_maint_valid && o_maint_op.scope == SCOPE_LINE |-> $countones(
       o_maint_op.ways
-  ));
+  ) <= 1);
 
+  // Ways may run out only while an op waits for the grant, and the op then finds nothing
   a_ways_not_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_valid |-> o_maint_op.ways != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_valid && !$past(
+      o_maint_valid
+  ) |-> o_maint_op.ways != '0);
 
   // Write-backs kept for clean and flush
   a_keep_wbb :

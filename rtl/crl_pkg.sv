@@ -43,6 +43,7 @@ package crl_pkg;
   localparam int unsigned WBB_ENTRIES = 16;
   localparam int unsigned WBB_W = 4;
   localparam int unsigned WBB_PART_MAX = 12;
+  localparam int unsigned WBB_WALK_MAX = 4;
   localparam int unsigned FILL_SLOTS = 4;
   localparam int unsigned FILL_W = 2;
   localparam int unsigned TABLE_ENTRIES = 32;
@@ -248,6 +249,8 @@ package crl_pkg;
     wbb_idx_t     action_entry;
     tracker_idx_t tracker;
     write_line_t  wdata;
+    logic         walk;
+    logic         held;
   } wbb_cmd_t;
 
   typedef enum logic [1:0] {
@@ -308,14 +311,43 @@ package crl_pkg;
 
   // One visit of one set by the maintenance engine. Only lines in the listed ways are
   // handled: every way at a set's first visit, one way for a line command, and after that
-  // the ways that the previous visit left.
+  // the recorded ways that are left.
   typedef struct packed {
     maint_kind_e  kind;
     maint_scope_e scope;
     set_t         set;
     part_t        part;
     way_mask_t    ways;
+    logic         first;
   } maint_op_t;
+
+  // Outcome of a maintenance op that left T3
+  typedef struct packed {
+    logic      decided;
+    way_mask_t pending;
+    logic      wbb_wait;
+  } maint_report_t;
+
+  // Tag write from T4, watched by the maintenance engine
+  typedef struct packed {
+    logic      valid;
+    set_t      set;
+    way_mask_t ways;
+  } tag_write_t;
+
+  // WBB entries of the walk
+  typedef struct packed {
+    logic     room;
+    logic     held;
+    wbb_idx_t held_entry;
+    part_t    held_part;
+  } walk_wbb_t;
+
+  typedef struct packed {
+    logic  claim;
+    part_t claim_part;
+    logic  give_back;
+  } walk_claim_t;
 
   // Way match and allocation choice of one op, made in T2 and checked in T3
   typedef struct packed {

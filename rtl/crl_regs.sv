@@ -50,6 +50,7 @@ module crl_regs
     output part_t        o_maint_part,
     input  logic         i_maint_busy,
     input  logic         i_maint_complete,
+    input  logic         i_maint_visit,
 
     output logic o_irq
 );
@@ -83,6 +84,7 @@ module crl_regs
   localparam logic [5:0] MAINT_CMD = 6'h00;
   localparam logic [5:0] MAINT_TARGET = 6'h01;
   localparam logic [5:0] MAINT_STATUS = 6'h02;
+  localparam logic [5:0] MAINT_VISITS = 6'h03;
 
   localparam int unsigned TARGET_WAY_LSB = 16;
   localparam int unsigned TARGET_PART_LSB = 24;
@@ -202,6 +204,8 @@ module crl_regs
   logic                               maint_refused_r;
   logic                               done_clear;
   logic                               refused_clear;
+  logic                               visit_r;
+  logic             [    COUNT_W-1:0] visit_count_r;
 
   // Counters
   logic                               replay_r;
@@ -230,8 +234,8 @@ module crl_regs
     unique case (region)
       REGION_GLOBAL: begin
         if (maint_sel) begin
-          addr_valid = global_word <= MAINT_STATUS;
-          addr_writable = addr_valid;
+          addr_valid = global_word <= MAINT_VISITS;
+          addr_writable = global_word <= MAINT_STATUS;
         end else begin
           addr_valid = global_word <= GLOBAL_PIPE_REPLAYS;
           addr_writable = global_word inside {GLOBAL_STASH, GLOBAL_JOIN, GLOBAL_IRQ_ENABLE,
@@ -279,6 +283,7 @@ module crl_regs
               read_value[TARGET_PART_LSB+:PART_W] = target_part_r;
             end
             MAINT_STATUS: read_value[2:0] = {maint_refused_r, maint_done_r, i_maint_busy};
+            MAINT_VISITS: read_value = visit_count_r;
             default: begin
             end
           endcase
@@ -551,6 +556,23 @@ module crl_regs
   end
 
   assign o_irq = |(error_r & irq_enable_r[ERROR_W-1:0]) || (maint_done_r && irq_enable_r[ERROR_W]);
+
+  // Maintenance ops sent into the tag pipeline since the last accepted start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      visit_r <= 1'b0;
+    end else begin
+      visit_r <= i_maint_visit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || maint_accept) begin
+      visit_count_r <= '0;
+    end else if (visit_r) begin
+      visit_count_r <= visit_count_r + COUNT_W'(1);
+    end
+  end
 
   // Replays of the tag pipeline, registered like the other events
   always_ff @(posedge i_clk) begin

@@ -70,6 +70,7 @@ module crl_tag_decision
     input logic         [BANKS-1:0] i_bank_space,
     input write_line_t              i_wdata,
     input logic                     i_keep_wbb,
+    input walk_wbb_t                i_walk_wbb,
 
     // T3 op
     output logic             o_t3_valid,
@@ -93,6 +94,10 @@ module crl_tag_decision
     output fill_idx_t    o_inval_done_slot,
     output logic         o_maint_done_valid,
     output way_mask_t    o_maint_remaining,
+
+    // Maintenance report and WBB claim
+    output maint_report_t o_maint_report,
+    output walk_claim_t   o_walk_claim,
 
     // T4 write register
     output logic                        o_t4_tag_we,
@@ -185,6 +190,7 @@ module crl_tag_decision
 
   // Maintenance
   logic                             maint_replay_event;
+  logic                             maint_bank_refused;
   logic                             maint_wbb_cmd_valid;
   wbb_cmd_t                         maint_wbb_cmd;
   logic                             maint_bank_req_valid;
@@ -382,9 +388,13 @@ module crl_tag_decision
       .i_wbb_free_index (i_wbb_free_index),
       .i_wbb_part_ok    (i_wbb_part_ok),
       .i_bank_space     (i_bank_space),
+      .i_walk_wbb       (i_walk_wbb),
       .o_done_valid     (o_maint_done_valid),
       .o_remaining      (o_maint_remaining),
+      .o_report         (o_maint_report),
       .o_replay_event   (maint_replay_event),
+      .o_bank_refused   (maint_bank_refused),
+      .o_walk_claim     (o_walk_claim),
       .o_wbb_cmd_valid  (maint_wbb_cmd_valid),
       .o_wbb_cmd        (maint_wbb_cmd),
       .o_bank_req_valid (maint_bank_req_valid),
@@ -400,7 +410,7 @@ module crl_tag_decision
 
   // Commands of T3, from the outcome or from a maintenance op
   assign o_replay_event = outcome_replay_event || maint_replay_event;
-  assign o_maint_blocked = maint_replay_event;
+  assign o_maint_blocked = maint_replay_event || maint_bank_refused;
   assign o_wbb_cmd_valid = outcome_wbb_cmd_valid || maint_wbb_cmd_valid;
   assign o_wbb_cmd = t3_maint_r ? maint_wbb_cmd : outcome_wbb_cmd;
   assign o_bank_req_valid = outcome_bank_req_valid || maint_bank_req_valid;
@@ -498,7 +508,7 @@ module crl_tag_decision
 
   a_wbb_alloc_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wbb_cmd_valid && o_wbb_cmd.alloc |-> i_wbb_free_any);
+      o_wbb_cmd_valid && o_wbb_cmd.alloc && !o_wbb_cmd.held |-> i_wbb_free_any);
 
   a_tag_write_announced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

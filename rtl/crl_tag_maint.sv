@@ -1,8 +1,10 @@
 // Maintenance ops in the tag pipeline. In T2 we find the ways of the op that hold a line in
 // scope, leave those with a pending fill, and plan the op's work on the rest: at most one
 // dirty line written back per op, and for an invalidate or flush every other line that may go
-// invalidated at once. T3 carries the plan out, or replays the whole op when a change ahead
-// of it or a missing WBB entry or bank queue slot stops it, and reports the ways still to do.
+// invalidated at once. A set's first visit records the tags of its ways, and later visits only
+// take a way that still holds its recorded line. T3 carries the plan out, or replays the whole
+// op when a change ahead of it or a missing WBB entry or bank queue slot stops it, and reports
+// the ways still to do.
 module crl_tag_maint
   import crl_pkg::*;
 #(
@@ -31,10 +33,14 @@ module crl_tag_maint
     input wbb_idx_t               i_wbb_free_index,
     input logic       [PARTS-1:0] i_wbb_part_ok,
     input logic       [BANKS-1:0] i_bank_space,
+    input walk_wbb_t              i_walk_wbb,
 
-    output logic      o_done_valid,
-    output way_mask_t o_remaining,
-    output logic      o_replay_event,
+    output logic          o_done_valid,
+    output way_mask_t     o_remaining,
+    output maint_report_t o_report,
+    output logic          o_replay_event,
+    output logic          o_bank_refused,
+    output walk_claim_t   o_walk_claim,
 
     // Commands and array writes
     output logic                 o_wbb_cmd_valid,
@@ -53,6 +59,8 @@ module crl_tag_maint
   typedef logic [WAY_W:0] way_count_t;
 
   // T2 plan
+  logic       [ TAG_W-1:0] record_tags   [ WAYS];
+  way_mask_t               same_line;
   way_mask_t               in_scope;
   way_mask_t               handled;
   way_mask_t               dirty_handled;
@@ -75,18 +83,37 @@ module crl_tag_maint
   way_mask_t               pick_r;
   way_mask_t               invalidate_r;
   way_mask_t               left_r;
+  way_mask_t               pending_r;
   way_count_t              counts_r      [PARTS];
 
   // T3 decision
-  logic                    resources_ok;
+  logic                    use_held;
+  logic                    wbb_ok;
+  logic                    bank_ok;
   logic                    blocked;
+  logic                    decided;
   logic                    go;
   logic       [BANK_W-1:0] bank;
+
+  // Record of the set's lines
+  // Every try of a first visit takes the tags again, so the record matches the visit that
+  // decides. The ways that visit leaves come back to the engine, which keeps the mask.
+  always_ff @(posedge i_clk) begin
+    if (i_t2_valid && i_t2_op.first) begin
+      record_tags <= i_tags;
+    end
+  end
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      same_line[way] = i_t2_op.first || (i_tags[way] == record_tags[way]);
+    end
+  end
 
   // Ways in scope and the plan for them
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      in_scope[way] = i_t2_op.ways[way] && i_valid_ways[way] &&
+      in_scope[way] = i_t2_op.ways[way] && i_valid_ways[way] && same_line[way] &&
           ((i_t2_op.scope != SCOPE_PART) || (i_owners[way] == i_t2_op.part));
     end
   end
@@ -154,22 +181,42 @@ module crl_tag_maint
       pick_r       <= pick;
       invalidate_r <= invalidate;
       left_r       <= left;
+      pending_r    <= in_scope & i_pending;
       counts_r     <= counts;
     end
   end
 
   // T3 decision
   // Any change of the set ahead of the op replays it, because its plan came from the older
-  // words. A replay keeps every way of the op for the next visit.
+  // words. A replay keeps every way of the op for the next visit. A write-back takes the
+  // walk's held entry when it is for the same partition, and any other free entry only below
+  // the partition's cap and the walk's own limit.
   assign bank = bank_of(set_r);
-  assign resources_ok = !writeback_r ||
-      (i_wbb_free_any && i_wbb_part_ok[pick_owner_r] && i_bank_space[bank]);
+  assign use_held = i_walk_wbb.held && (i_walk_wbb.held_part == pick_owner_r);
+  assign wbb_ok = use_held || (i_wbb_free_any && i_wbb_part_ok[pick_owner_r] && i_walk_wbb.room);
+  assign bank_ok = i_bank_space[bank];
   assign blocked = i_stale || i_state_ahead;
-  assign go = i_t3_valid && !blocked && resources_ok;
+  assign decided = i_t3_valid && !blocked && (!writeback_r || !wbb_ok || bank_ok);
+  assign go = decided && (!writeback_r || wbb_ok);
 
   assign o_done_valid = i_t3_valid;
   assign o_remaining = go ? left_r : ways_r;
   assign o_replay_event = i_t3_valid && blocked;
+  assign o_bank_refused = i_t3_valid && !blocked && writeback_r && wbb_ok && !bank_ok;
+
+  always_comb begin
+    o_report.decided  = decided;
+    o_report.pending  = decided ? pending_r : '0;
+    o_report.wbb_wait = decided && !go;
+  end
+
+  // A refused write-back claims the next entry to free, and a decided op that leaves the
+  // held entry unused gives it back
+  always_comb begin
+    o_walk_claim.claim = decided && !go;
+    o_walk_claim.claim_part = pick_owner_r;
+    o_walk_claim.give_back = decided && i_walk_wbb.held && !(go && writeback_r && use_held);
+  end
 
   // Write-back of the picked line, allocated like a dirty victim
   always_comb begin
@@ -179,12 +226,14 @@ module crl_tag_maint
     o_wbb_cmd.alloc_line = pick_line_r;
     o_wbb_cmd.alloc_part = pick_owner_r;
     o_wbb_cmd.action = WBB_NONE;
+    o_wbb_cmd.walk = 1'b1;
+    o_wbb_cmd.held = use_held;
     o_bank_req_valid = go && writeback_r;
     o_bank_req = '0;
     o_bank_req.set = set_r;
     o_bank_req.way = pick_way_r;
     o_bank_req.victim_read = 1'b1;
-    o_bank_req.victim_entry = i_wbb_free_index;
+    o_bank_req.victim_entry = use_held ? i_walk_wbb.held_entry : i_wbb_free_index;
   end
 
   // Array writes. Invalidated ways keep their RRPV, as after an error fill.
@@ -226,7 +275,16 @@ module crl_tag_maint
       o_done_valid |-> (o_remaining & ~ways_r) == '0);
 
   a_writeback_when_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wbb_cmd_valid |-> i_wbb_free_any);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wbb_cmd_valid |-> i_walk_wbb.held || i_wbb_free_any);
+
+  a_writeback_in_limits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wbb_cmd_valid && !o_wbb_cmd.held |-> i_walk_wbb.room && i_wbb_part_ok[pick_owner_r]);
+
+  a_claim_not_both :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_walk_claim.claim && o_wbb_cmd_valid));
 
   a_no_write_on_replay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

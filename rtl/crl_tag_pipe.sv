@@ -62,6 +62,10 @@ module crl_tag_pipe
     output way_mask_t o_maint_remaining,   // ways of that op still to handle; zero ends the set
     input  logic      i_maint_keep_wbb,    // a clean or flush runs: no overtake cancels a WBB entry
 
+    // Maintenance report and record upkeep
+    output maint_report_t o_maint_report,
+    output tag_write_t    o_tag_write,
+
     // Data banks
     output logic                  o_bank_req_valid,
     output bank_req_t             o_bank_req,
@@ -74,6 +78,8 @@ module crl_tag_pipe
     input  logic        [PARTS-1:0] i_wbb_part_ok,
     output logic                    o_wbb_cmd_valid,
     output wbb_cmd_t                o_wbb_cmd,
+    input  walk_wbb_t               i_walk_wbb,
+    output walk_claim_t             o_walk_claim,
 
     // Statistics and feedback
     output stat_event_t     o_stat,
@@ -112,6 +118,7 @@ module crl_tag_pipe
   logic                         maint_wait_r;
   logic                         maint_blocked;
   logic                         maint_alone_r;
+  logic                         maint_bank_space;
   logic                         pipe_empty;
   issue_op_t                    t0_op;
   pipe_set_t                    t0_set;
@@ -268,8 +275,9 @@ module crl_tag_pipe
   // Internal and maintenance ops take any T0 slot that ingress left empty and no tag write
   // occupies
   assign t0_internal = i_inval_valid && init_done && !i_issue_valid && !t4_tag_we && !maint_alone_r;
+  assign maint_bank_space = i_bank_space[bank_of(i_maint_op.set)];
   assign t0_maint = i_maint_valid && init_done && !i_issue_valid && !t4_tag_we &&
-      (maint_alone_r ? pipe_empty : !i_inval_valid);
+      (maint_alone_r ? pipe_empty && maint_bank_space : !i_inval_valid);
   assign t0_valid = i_issue_valid || t0_internal || t0_maint;
   assign o_inval_ready = t0_internal;
   assign o_maint_grant = t0_maint;
@@ -284,9 +292,10 @@ module crl_tag_pipe
 
   assign t0_set = set_of(t0_op.line);
 
-  // A maintenance op that met a change of its set by the op ahead goes round again alone. We stop
-  // the grant and send it once nothing is left ahead of it, because a steady stream of ops to a
-  // busy set would otherwise replay it on every visit.
+  // A maintenance op that met a change of its set by the op ahead, or a full bank queue, goes
+  // round again alone. We stop the grant and send it once nothing is left ahead of it and its
+  // bank has room, because a steady stream of ops to a busy set would otherwise replay it on
+  // every visit. Nothing else then reaches the bank queue before the op's T3.
   assign pipe_empty = !t1_valid_r && !t2_valid_r && !t3_valid && !t4_tag_we && !t4_state_we;
 
   always_ff @(posedge i_clk) begin
@@ -395,6 +404,13 @@ module crl_tag_pipe
 
   assign t2_pending = t2_mshr_pending | t2_fill_pending_ways;
 
+  // Tag writes for the maintenance record
+  always_comb begin
+    o_tag_write.valid = t4_tag_we;
+    o_tag_write.set   = set_t'(t4_set);
+    o_tag_write.ways  = t4_tag_mask;
+  end
+
   crl_tag_choice #(
       .SETS        (SETS),
       .JOIN_EN     (JOIN_EN),
@@ -478,6 +494,7 @@ module crl_tag_pipe
       .i_bank_space          (i_bank_space),
       .i_wdata               (i_wdata),
       .i_keep_wbb            (i_maint_keep_wbb),
+      .i_walk_wbb            (i_walk_wbb),
       .o_t3_valid            (t3_valid),
       .o_t3_set              (t3_set),
       .o_may_write_tag       (t3_may_write_tag),
@@ -497,6 +514,8 @@ module crl_tag_pipe
       .o_inval_done_slot     (o_inval_done_slot),
       .o_maint_done_valid    (o_maint_done_valid),
       .o_maint_remaining     (o_maint_remaining),
+      .o_maint_report        (o_maint_report),
+      .o_walk_claim          (o_walk_claim),
       .o_t4_tag_we           (t4_tag_we),
       .o_t4_state_we         (t4_state_we),
       .o_t4_set              (t4_set),

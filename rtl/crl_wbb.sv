@@ -20,6 +20,11 @@ module crl_wbb
     output wbb_idx_t                o_free_index,
     output logic        [PARTS-1:0] o_part_ok,
 
+    // Entries of the maintenance walk
+    input  logic        i_walk_busy,
+    input  walk_claim_t i_walk_claim,
+    output walk_wbb_t   o_walk_wbb,
+
     // Wake-ups for waiting requests
     output logic [WBB_ENTRIES-1:0] o_wake,
     output logic [WBB_ENTRIES-1:0] o_freed,
@@ -137,16 +142,37 @@ module crl_wbb
     end
   end
 
+  // Write responses
+  logic                          b_fire;
+  wbb_idx_t                      b_entry;
+
+  // Walk entries and the claim
+  logic       [ WBB_ENTRIES-1:0] walk_r;
+  logic       [ WBB_ENTRIES-1:0] walk_nxt;
+  logic                          held_r;
+  wbb_idx_t                      held_entry_r;
+  part_t                         held_part_r;
+  logic                          claim_r;
+  part_t                         claim_part_r;
+  logic                          release_r;
+  part_t                         release_part_r;
+  logic       [WBB_WALK_MAX-1:0] walk_count_onehot;
+  logic                          walk_full;
+  logic                          hold_fire;
+  wbb_idx_t                      hold_entry;
+  logic                          hold_candidate      [2];
+  wbb_idx_t                      hold_candidate_entry[2];
+
   // Allocation of the free entry
-  logic       wt_alloc;
-  logic       victim_write;
-  wbb_idx_t   alloc_entry;
-  logic       alloc_fire;
-  line_addr_t alloc_line;
-  part_t      alloc_part;
+  logic                          wt_alloc;
+  logic                          victim_write;
+  wbb_idx_t                      alloc_entry;
+  logic                          alloc_fire;
+  line_addr_t                    alloc_line;
+  part_t                         alloc_part;
 
   assign alloc_fire  = cmd_alloc || wt_alloc;
-  assign alloc_entry = o_free_index;
+  assign alloc_entry = (cmd_alloc && i_cmd.held) ? held_entry_r : o_free_index;
   assign alloc_line  = cmd_alloc ? i_cmd.alloc_line : i_wt.line;
   assign alloc_part  = cmd_alloc ? i_cmd.alloc_part : i_wt.part;
 
@@ -158,7 +184,8 @@ module crl_wbb
   always_comb begin
     free_mask = '0;
     for (int e = 0; e < WBB_ENTRIES; e++) begin
-      free_mask[e] = state_r[e] == WBB_FREE && !(read_cmd_r && read_entry_r == wbb_idx_t'(e));
+      free_mask[e] = state_r[e] == WBB_FREE && !(read_cmd_r && read_entry_r == wbb_idx_t'(e)) &&
+          !(held_r && held_entry_r == wbb_idx_t'(e));
     end
   end
 
@@ -190,6 +217,9 @@ module crl_wbb
       if (count_alloc_r[p]) begin
         part_count_nxt[p] = part_count_nxt[p] + 1'b1;
       end
+      if (release_r && release_part_r == part_t'(p)) begin
+        part_count_nxt[p] = part_count_nxt[p] - 1'b1;
+      end
       for (int e = 0; e < WBB_ENTRIES; e++) begin
         if (o_freed[e] && part_r[e] == part_t'(p)) begin
           part_count_nxt[p] = part_count_nxt[p] - 1'b1;
@@ -211,7 +241,8 @@ module crl_wbb
         part_count[p] <= part_count_nxt[p];
         part_full_r[p] <= part_count_nxt[p] >= PART_COUNT_W'(WBB_PART_MAX);
         part_full_after_alloc_r[p] <= part_count_nxt[p] >= PART_COUNT_W'(WBB_PART_MAX - 1);
-        count_alloc_r[p] <= alloc_fire && alloc_part == part_t'(p);
+        count_alloc_r[p] <= (alloc_fire && !(cmd_alloc && i_cmd.held) && alloc_part == part_t'(p)) ||
+            (hold_fire && claim_part_r == part_t'(p));
       end
     end
   end
@@ -224,6 +255,92 @@ module crl_wbb
 
   assign o_part_ok = o_free_any ? ~part_full : '0;
 
+
+  // Walk entries
+  // The walk holds at most WBB_WALK_MAX entries with its write-backs and its held entry. A
+  // claim takes the next entry to free for the walk, but only one of the claim's partition
+  // while that partition is at its cap, and only one of the walk's own while the walk is at
+  // its limit. The held entry counts for the partition from then on, so its write-back does
+  // not count again. We skip a hold in a cycle where a request allocates for the same
+  // partition, because the partition counts take one increment per cycle.
+  always_comb begin
+    walk_nxt = walk_r & ~freed;
+    if (cmd_alloc && i_cmd.walk) begin
+      walk_nxt[alloc_entry] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    walk_count_onehot = '0;
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      if (walk_r[e]) begin
+        walk_count_onehot = {walk_count_onehot[WBB_WALK_MAX-2:0], 1'b1};
+      end
+    end
+  end
+
+  assign walk_full = walk_count_onehot[WBB_WALK_MAX-1];
+
+  always_comb begin
+    hold_candidate[0] = b_fire;
+    hold_candidate_entry[0] = b_entry;
+    hold_candidate[1] = cmd_cancel;
+    hold_candidate_entry[1] = i_cmd.action_entry;
+    hold_fire = 1'b0;
+    hold_entry = '0;
+    for (int c = 1; c >= 0; c--) begin
+      if (hold_candidate[c] &&
+          (!part_full[claim_part_r] || part_r[hold_candidate_entry[c]] == claim_part_r) &&
+          (!walk_full || walk_r[hold_candidate_entry[c]])) begin
+        hold_fire  = 1'b1;
+        hold_entry = hold_candidate_entry[c];
+      end
+    end
+    if (!claim_r || held_r || !i_walk_busy || (cmd_alloc && i_cmd.walk) ||
+        (alloc_fire && alloc_part == claim_part_r)) begin
+      hold_fire = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_r    <= '0;
+      held_r    <= 1'b0;
+      claim_r   <= 1'b0;
+      release_r <= 1'b0;
+    end else begin
+      walk_r    <= walk_nxt;
+      release_r <= held_r && (i_walk_claim.give_back || !i_walk_busy);
+      if (hold_fire) begin
+        held_r <= 1'b1;
+      end else if (i_walk_claim.give_back || !i_walk_busy || (cmd_alloc && i_cmd.held)) begin
+        held_r <= 1'b0;
+      end
+      if (i_walk_claim.claim && i_walk_busy) begin
+        claim_r <= 1'b1;
+      end else if (hold_fire || !i_walk_busy) begin
+        claim_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hold_fire) begin
+      held_entry_r <= hold_entry;
+      held_part_r  <= claim_part_r;
+    end
+    if (i_walk_claim.claim) begin
+      claim_part_r <= i_walk_claim.claim_part;
+    end
+    release_part_r <= held_part_r;
+  end
+
+  always_comb begin
+    o_walk_wbb.room = !walk_full;
+    o_walk_wbb.held = held_r;
+    o_walk_wbb.held_entry = held_entry_r;
+    o_walk_wbb.held_part = held_part_r;
+  end
 
   // Status towards the tag pipeline
   // A full read queue hides every entry's full flag, so read hits replay until the queue drains.
@@ -402,8 +519,6 @@ module crl_wbb
   );
 
   // Write response
-  logic     b_fire;
-  wbb_idx_t b_entry;
 
   assign o_m_bready = i_rst_n;
   assign b_fire     = i_m_bvalid;
@@ -462,16 +577,23 @@ module crl_wbb
     end
 
     // Allocation
-    // The age row and column of the free entry are written in every cycle, taken or not, so
-    // that the late allocation does not fan out to them. Only entries holding data read them.
+    // The age rows and columns of the free entry and of the walk's held entry are written in
+    // every cycle, taken or not, so that the late allocation does not fan out to them. Only
+    // entries holding data read them.
     if (alloc_fire) begin
       state_nxt[alloc_entry]   = (cmd_alloc && !i_cmd.alloc_data) ? WBB_RESERVED : WBB_DATA;
       blocked_nxt[alloc_entry] = 1'b0;
     end
     if (o_free_any) begin
       for (int e = 0; e < WBB_ENTRIES; e++) begin
-        older_nxt[alloc_entry][e] = state_r[e] != WBB_FREE;
-        older_nxt[e][alloc_entry] = 1'b0;
+        older_nxt[o_free_index][e] = state_r[e] != WBB_FREE;
+        older_nxt[e][o_free_index] = 1'b0;
+      end
+    end
+    if (held_r) begin
+      for (int e = 0; e < WBB_ENTRIES; e++) begin
+        older_nxt[held_entry_r][e] = state_r[e] != WBB_FREE;
+        older_nxt[e][held_entry_r] = 1'b0;
       end
     end
 
@@ -686,7 +808,27 @@ module crl_wbb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> state_r[b_entry] == WBB_SENT);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       b_fire |-> i_m_bid[MEM_ID_W-1:WBB_W] == '0);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_alloc |-> o_free_any);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_alloc && !i_cmd.held |-> o_free_any);
+
+  // Walk entries and the claim
+  a_held_only_for_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_alloc && i_cmd.held |-> i_cmd.walk && held_r && state_r[held_entry_r] == WBB_FREE);
+
+  a_held_not_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_r && alloc_fire && !(cmd_alloc && i_cmd.held) |-> alloc_entry != held_entry_r);
+
+  a_walk_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      walk_r
+  ) + 32'(held_r) <= WBB_WALK_MAX);
+
+  for (genvar p = 0; p < PARTS; p++) begin : g_part_cap
+    a_part_cap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        part_count[p] <= PART_COUNT_W'(WBB_PART_MAX));
+  end
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_victim_valid |-> state_r[i_victim.entry] == WBB_RESERVED);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
