@@ -84,6 +84,7 @@ module crl_tag_maint
   way_mask_t               invalidate_r;
   way_mask_t               left_r;
   way_mask_t               pending_r;
+  way_mask_t               in_scope_r;
   way_count_t              counts_r      [PARTS];
 
   // T3 decision
@@ -182,15 +183,16 @@ module crl_tag_maint
       invalidate_r <= invalidate;
       left_r       <= left;
       pending_r    <= in_scope & i_pending;
+      in_scope_r   <= in_scope;
       counts_r     <= counts;
     end
   end
 
   // T3 decision
   // Any change of the set ahead of the op replays it, because its plan came from the older
-  // words. A replay keeps every way of the op for the next visit. A write-back takes the
-  // walk's held entry when it is for the same partition, and any other free entry only below
-  // the partition's cap and the walk's own limit.
+  // words. A replay keeps every way of the op for the next visit, and a refused write-back
+  // keeps every way in scope. A write-back takes the walk's held entry when it is for the same
+  // partition, and any other free entry only below the partition's cap and the walk's limit.
   assign bank = bank_of(set_r);
   assign use_held = i_walk_wbb.held && (i_walk_wbb.held_part == pick_owner_r);
   assign wbb_ok = use_held || (i_wbb_free_any && i_wbb_part_ok[pick_owner_r] && i_walk_wbb.room);
@@ -200,7 +202,17 @@ module crl_tag_maint
   assign go = decided && (!writeback_r || wbb_ok);
 
   assign o_done_valid = i_t3_valid;
-  assign o_remaining = go ? left_r : ways_r;
+
+  always_comb begin
+    if (go) begin
+      o_remaining = left_r;
+    end else if (decided) begin
+      o_remaining = in_scope_r;
+    end else begin
+      o_remaining = ways_r;
+    end
+  end
+
   assign o_replay_event = i_t3_valid && blocked;
   assign o_bank_refused = i_t3_valid && !blocked && writeback_r && wbb_ok && !bank_ok;
 
