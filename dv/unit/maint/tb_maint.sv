@@ -8,6 +8,7 @@ module tb_maint;
   localparam int MAX_ERRORS_SHOWN = 20;
   localparam int COMMAND_TIMEOUT = 200000;
   localparam int PARTS_USED = 4;
+  localparam int WALK_ENTRIES = 4;
 
   localparam logic [11:0] REG_VERSION = 12'h004;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h018;
@@ -16,6 +17,7 @@ module tb_maint;
   localparam logic [11:0] REG_MAINT_CMD = 12'h100;
   localparam logic [11:0] REG_MAINT_TARGET = 12'h104;
   localparam logic [11:0] REG_MAINT_STATUS = 12'h108;
+  localparam logic [11:0] REG_MAINT_VISITS = 12'h10c;
 
   localparam int STATUS_BUSY = 1;
   localparam int STATUS_DONE = 2;
@@ -69,6 +71,11 @@ module tb_maint;
   way_mask_t                            maint_remaining;
   logic                                 keep_wbb;
   wbb_status_t                          wbb_status       [WBB_ENTRIES];
+  maint_report_t                        maint_report;
+  tag_write_t                           tag_write;
+  mshr_status_t                         mshr_status      [       WAYS];
+  fill_status_t                         fill_status      [ FILL_SLOTS];
+  logic                                 walk_held;
 
   crl_regs #(
       .SETS (SETS),
@@ -97,6 +104,7 @@ module tb_maint;
       .i_fill_error_line ('0),
       .i_feedback_status (feedback_status),
       .i_replay_event    (replay_event),
+      .i_maint_visit     (maint_grant),
       .o_maint_start     (start),
       .o_maint_kind      (kind),
       .o_maint_scope     (scope),
@@ -109,7 +117,8 @@ module tb_maint;
   );
 
   crl_maint #(
-      .SETS(SETS)
+      .SETS (SETS),
+      .MSHRS(WAYS)
   ) dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
@@ -129,8 +138,13 @@ module tb_maint;
       .i_maint_grant     (maint_grant),
       .i_maint_done_valid(maint_done_valid),
       .i_maint_remaining (maint_remaining),
+      .i_maint_report    (maint_report),
+      .i_tag_write       (tag_write),
       .o_maint_keep_wbb  (keep_wbb),
-      .i_wbb_status      (wbb_status)
+      .i_mshr_status     (mshr_status),
+      .i_fill_status     (fill_status),
+      .i_wbb_status      (wbb_status),
+      .i_walk_held       (walk_held)
   );
 
   always_comb begin
@@ -144,6 +158,8 @@ module tb_maint;
   int p_write = 0;
   int p_result = 40;
   int p_wbb_traffic = 0;
+  int p_replay = 0;
+  int p_traffic_fill = 0;
   int latency_min = 4;
   int latency_max = 7;
   int drain_min = 5;
@@ -161,6 +177,8 @@ module tb_maint;
   bit m_noted[SETS][WAYS];
   bit m_touched[SETS][WAYS];
   int m_visits[SETS];
+  int m_decided[SETS];
+  int m_recorded[SETS];
 
   // Stand-in tag pipeline, one op in flight
   bit pipe_busy;
@@ -174,6 +192,13 @@ module tb_maint;
   int w_show[WBB_ENTRIES];
   bit [WBB_ENTRIES-1:0] w_must;
   int maint_writebacks;
+
+  // The walk's entries, its claim and the entry held for it
+  bit [WBB_ENTRIES-1:0] w_walk;
+  bit w_claim;
+  int w_held;
+  int claims_held;
+  int claims_used;
 
   // Stand-in request table
   typedef enum int {
@@ -201,6 +226,11 @@ module tb_maint;
   int walk_end_cycle;
   int exp_set;
   way_mask_t exp_ways;
+  bit exp_first;
+  way_mask_t exp_pending;
+  bit exp_wbb_wait;
+  int grants;
+  int empty_ends;
   int complete_count;
   int same_cycle_clears;
   int replays_seen;
@@ -229,7 +259,7 @@ module tb_maint;
 
   function automatic int wbb_take();
     for (int e = 0; e < WBB_ENTRIES; e++) begin
-      if (!wbb_busy(e)) begin
+      if (!wbb_busy(e) && e != w_held) begin
         w_timer[e] = $urandom_range(drain_max, drain_min) + wbb_delay;
         w_show[e]  = wbb_delay;
         return e;
@@ -238,33 +268,63 @@ module tb_maint;
     return -1;
   endfunction
 
-  // One pass of an op over its set: every in-scope clean line, at most one dirty line and
-  // only with a free WBB entry, and a line with a pending fill waits. The ways left over are
-  // the remaining mask.
-  function automatic way_mask_t model_pass(maint_op_t op);
+  // One pass of an op over its set: every in-scope clean line and at most one dirty line, and
+  // a line with a pending fill waits. The dirty line takes the entry held for the walk, or a
+  // free one while the walk has fewer than four. Without an entry nothing changes, every way
+  // in scope stays and the walk claims the next entry to free.
+  function automatic way_mask_t model_pass(maint_op_t op, output maint_report_t report);
     int s;
-    bit dirty_taken;
-    way_mask_t left;
+    int pick;
     int entry;
+    way_mask_t scope_ways;
+    way_mask_t left;
     s = int'(op.set);
-    dirty_taken = 1'b0;
+    pick = -1;
+    scope_ways = '0;
     left = '0;
+    report = '0;
+    report.decided = 1'b1;
     for (int w = 0; w < WAYS; w++) begin
       if (!op.ways[w] || !in_scope(s, w, op.scope, int'(op.part))) continue;
+      scope_ways[w] = 1'b1;
       if (m_fill[s][w] > 0) begin
-        left[w] = 1'b1;
+        report.pending[w] = 1'b1;
         replays_seen++;
+      end else if (m_dirty[s][w] && op.kind != MAINT_INVALIDATE && pick < 0) begin
+        pick = w;
+      end
+    end
+    entry = -1;
+    if (pick >= 0) begin
+      if (w_held >= 0) begin
+        entry = w_held;
+        w_held = -1;
+        claims_used++;
+        w_timer[entry] = $urandom_range(drain_max, drain_min) + wbb_delay;
+        w_show[entry] = wbb_delay;
+      end else if ($countones(w_walk) < WALK_ENTRIES) begin
+        entry = wbb_take();
+      end
+      if (entry < 0) begin
+        report.wbb_wait = 1'b1;
+        w_claim = 1'b1;
+        w_held = -1;
+        return scope_ways;
+      end
+      w_must[entry] = 1'b1;
+      w_walk[entry] = 1'b1;
+      maint_writebacks++;
+    end
+    w_held = -1;
+    for (int w = 0; w < WAYS; w++) begin
+      if (!scope_ways[w]) continue;
+      if (report.pending[w]) begin
+        left[w] = 1'b1;
+      end else if (w == pick) begin
+        m_dirty[s][w] = 1'b0;
+        if (op.kind == MAINT_FLUSH) m_valid[s][w] = 1'b0;
       end else if (m_dirty[s][w] && op.kind != MAINT_INVALIDATE) begin
-        entry = dirty_taken ? -1 : wbb_take();
-        if (entry < 0) begin
-          left[w] = 1'b1;
-        end else begin
-          dirty_taken   = 1'b1;
-          w_must[entry] = 1'b1;
-          maint_writebacks++;
-          m_dirty[s][w] = 1'b0;
-          if (op.kind == MAINT_FLUSH) m_valid[s][w] = 1'b0;
-        end
+        left[w] = 1'b1;
       end else if (op.kind != MAINT_CLEAN) begin
         m_valid[s][w] = 1'b0;
         m_dirty[s][w] = 1'b0;
@@ -274,7 +334,7 @@ module tb_maint;
   endfunction
 
   // Grant offered at random, as when ingress ops take their turn
-  assign maint_grant = maint_valid && grant_ok && !pipe_busy;
+  assign maint_grant = maint_valid && grant_ok && !pipe_busy && !tag_write.valid;
 
   // Stand-in tag pipeline, WBB and request table. Everything the engine sees is driven with
   // nonblocking assignments, so the engine samples the values of the cycle that ends.
@@ -283,11 +343,15 @@ module tb_maint;
     grant_ok <= chance(p_grant);
     maint_done_valid <= 1'b0;
     result_valid <= 1'b0;
+    tag_write.valid <= 1'b0;
 
     if (!rst_n) begin
       pipe_busy <= 1'b0;
       e_must = '0;
       w_must = '0;
+      w_walk = '0;
+      w_claim = 1'b0;
+      w_held = -1;
       for (int e = 0; e < TABLE_ENTRIES; e++) e_state[e] = ENTRY_FREE;
       for (int e = 0; e < WBB_ENTRIES; e++) begin
         w_timer[e] = 0;
@@ -308,7 +372,15 @@ module tb_maint;
         if (w_show[e] > 0) w_show[e]--;
         if (w_timer[e] > 0 && !(hold_wbb && w_must[e])) begin
           w_timer[e]--;
-          if (w_timer[e] == 0) w_must[e] = 1'b0;
+          if (w_timer[e] == 0) begin
+            w_must[e] = 1'b0;
+            if (w_claim && w_held < 0 && $countones(w_walk) - int'(w_walk[e]) < WALK_ENTRIES) begin
+              w_held  = e;
+              w_claim = 1'b0;
+              claims_held++;
+            end
+            w_walk[e] = 1'b0;
+          end
         end
       end
       if (chance(p_wbb_traffic)) void'(wbb_take());
@@ -316,6 +388,7 @@ module tb_maint;
       // Op into T0
       if (maint_grant) begin
         check_op();
+        grants++;
         pipe_busy  <= 1'b1;
         pipe_count <= $urandom_range(latency_max, latency_min);
         pipe_op    <= maint_op;
@@ -325,11 +398,18 @@ module tb_maint;
       if (pipe_busy) begin
         if (pipe_count <= 1) begin : leave
           way_mask_t left;
-          left = model_pass(pipe_op);
+          maint_report_t report;
+          if (chance(p_replay)) begin
+            left = pipe_op.ways;
+            report = '0;
+          end else begin
+            left = model_pass(pipe_op, report);
+          end
           pipe_busy <= 1'b0;
           maint_done_valid <= 1'b1;
           maint_remaining <= left;
-          op_done(left);
+          maint_report <= report;
+          op_done(left, report);
         end else begin
           pipe_count <= pipe_count - 1;
         end
@@ -341,11 +421,16 @@ module tb_maint;
         int w;
         s = $urandom_range(SETS - 1);
         w = $urandom_range(WAYS - 1);
-        if (!pipe_busy || int'(pipe_op.set) != s) begin
+        if ((!pipe_busy || int'(pipe_op.set) != s) && m_fill[s][w] == 0) begin
           m_valid[s][w] = 1'b1;
           m_dirty[s][w] = chance(50);
           m_part[s][w]  = $urandom_range(PARTS_USED - 1);
+          m_fill[s][w]  = chance(p_traffic_fill) ? $urandom_range(100, 10) : 0;
           if (m_visits[s] > 0) m_touched[s][w] = 1'b1;
+          tag_write.valid <= 1'b1;
+          tag_write.set   <= set_t'(s);
+          tag_write.ways  <= WAYS'(1) << w;
+          if (cmd_active && s == exp_set && !exp_first) exp_ways[w] = 1'b0;
         end
       end
 
@@ -403,6 +488,19 @@ module tb_maint;
     end
 
     for (int e = 0; e < TABLE_ENTRIES; e++) write_entries[e] <= e_state[e] == ENTRY_WRITE;
+    // The fills of the walked set show in the MSHR status
+    walk_held <= w_held >= 0;
+    begin : fills
+      int s;
+      s = busy ? int'(maint_op.set) % SETS : 0;
+      for (int w = 0; w < WAYS; w++) begin
+        mshr_status[w] <= '0;
+        mshr_status[w].valid <= busy && m_fill[s][w] > 0;
+        mshr_status[w].line <= line_addr_t'(s);
+        mshr_status[w].way <= way_t'(w);
+      end
+    end
+    for (int f = 0; f < FILL_SLOTS; f++) fill_status[f] <= '0;
     for (int e = 0; e < WBB_ENTRIES; e++) begin
       wbb_status[e].state <= w_timer[e] > 0 && w_show[e] == 0 ? WBB_DATA : WBB_FREE;
       wbb_status[e].line  <= '0;
@@ -422,27 +520,52 @@ module tb_maint;
         (cmd_scope == SCOPE_PART && int'(maint_op.part) != cmd_part)) begin
       error("op command fields differ from the command");
     end
-    if (int'(maint_op.set) != exp_set || maint_op.ways != exp_ways) begin
+    // A record emptied by tag writes moves the walk on, with or without an empty op
+    if (!exp_first && exp_ways == '0 && int'(maint_op.set) == exp_set + 1) begin
+      exp_set++;
+      exp_ways = '1;
+      exp_first = 1'b1;
+      exp_wbb_wait = 1'b0;
+      empty_ends++;
+    end
+    if (int'(maint_op.set) != exp_set || maint_op.ways != exp_ways ||
+        maint_op.first != exp_first) begin
       text = $sformatf(
-          "op to set %0d ways %04h, expected set %0d ways %04h",
+          "op to set %0d ways %04h first %0d, expected set %0d ways %04h first %0d",
           maint_op.set,
           maint_op.ways,
+          maint_op.first,
           exp_set,
-          exp_ways
+          exp_ways,
+          exp_first
       );
       error(text);
     end
-    if (maint_op.ways == '1 || (cmd_scope == SCOPE_LINE && m_visits[exp_set] == 0)) begin
+    if (exp_first) begin
       for (int w = 0; w < WAYS; w++) begin
         if (maint_op.ways[w] && in_scope(exp_set, w, cmd_scope, cmd_part)) begin
           m_noted[exp_set][w] = 1'b1;
         end
       end
+    end else begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (maint_op.ways[w] && exp_pending[w] && m_fill[exp_set][w] > 0) begin
+          error($sformatf("set %0d sent again before the fill of way %0d", exp_set, w));
+        end
+      end
+      if (exp_wbb_wait && w_held < 0) error("set sent again before an entry was held");
     end
     m_visits[exp_set]++;
   endfunction
 
-  function automatic void op_done(way_mask_t left);
+  function automatic void op_done(way_mask_t left, maint_report_t report);
+    if (!report.decided) return;
+    left &= exp_ways;
+    if (exp_first) m_recorded[exp_set] = $countones(left);
+    m_decided[exp_set]++;
+    exp_first = 1'b0;
+    exp_pending = report.pending;
+    exp_wbb_wait = report.wbb_wait;
     if (left != '0) begin
       exp_ways = left;
     end else if (cmd_scope == SCOPE_LINE || exp_set == SETS - 1) begin
@@ -455,6 +578,7 @@ module tb_maint;
     end else begin
       exp_set++;
       exp_ways = '1;
+      exp_first = 1'b1;
     end
   endfunction
 
@@ -482,7 +606,10 @@ module tb_maint;
     end
     if (complete) begin
       complete_count++;
-      if (!walk_ended) error("completion before the walk ended");
+      if (!walk_ended && !(exp_ways == '0 && !exp_first &&
+            (cmd_scope == SCOPE_LINE || exp_set == SETS - 1))) begin
+        error("completion before the walk ended");
+      end
       if (w_must != '0) error($sformatf("completion with WBB entries %04h still busy", w_must));
     end
     if (busy && (keep_wbb != (cmd_kind != MAINT_INVALIDATE))) error("keep flag wrong");
@@ -594,7 +721,14 @@ module tb_maint;
     walk_ended = 1'b0;
     exp_set = command_scope == SCOPE_LINE ? cmd_set : 0;
     exp_ways = command_scope == SCOPE_LINE ? WAYS'(1) << way_value : '1;
-    for (int s = 0; s < SETS; s++) m_visits[s] = 0;
+    exp_first = 1'b1;
+    exp_pending = '0;
+    exp_wbb_wait = 1'b0;
+    for (int s = 0; s < SETS; s++) begin
+      m_visits[s]   = 0;
+      m_decided[s]  = 0;
+      m_recorded[s] = 0;
+    end
     // Step off the clock edge, so that the stand-in sees the forced result at the end of the
     // setup cycle and not earlier
     #1;
@@ -607,6 +741,7 @@ module tb_maint;
         if (!start) error("start not accepted");
         cmd_active = 1'b1;
         cmd_start_cycle = int'(cycle);
+        grants = 0;
         gate_snapshot = 0;
         for (int e = 0; e < TABLE_ENTRIES; e++) begin
           e_must[e] = e_state[e] == ENTRY_WRITE &&
@@ -646,6 +781,10 @@ module tb_maint;
       wanted = cmd_scope != SCOPE_LINE || s == cmd_set;
       if (wanted && m_visits[s] == 0) error($sformatf("set %0d not visited", s));
       if (!wanted && m_visits[s] != 0) error($sformatf("set %0d visited", s));
+      if (m_decided[s] > 1 + 3 * m_recorded[s]) begin
+        error($sformatf("set %0d decided %0d times with %0d ways recorded", s, m_decided[s],
+                        m_recorded[s]));
+      end
       for (int w = 0; w < WAYS; w++) begin
         if (!m_noted[s][w] || m_touched[s][w]) continue;
         if (cmd_kind == MAINT_CLEAN && m_valid[s][w] && m_dirty[s][w]) begin
@@ -670,6 +809,7 @@ module tb_maint;
     start_command(op, command_scope, set_value, way_value, part_value, force_result);
     wait_complete();
     check_contents();
+    expect_reg(REG_MAINT_VISITS, grants, "ops sent by the command");
     expect_reg(REG_MAINT_STATUS, STATUS_DONE, "status after completion");
     reg_write(REG_MAINT_STATUS, STATUS_DONE);
     expect_reg(REG_MAINT_STATUS, 0, "status after the clear");
@@ -689,6 +829,8 @@ module tb_maint;
     p_traffic = 0;
     p_write = 0;
     p_wbb_traffic = 0;
+    p_replay = 0;
+    p_traffic_fill = 0;
     hold_wbb = 1'b0;
     cycles(60);
   endtask
@@ -702,8 +844,11 @@ module tb_maint;
     apply_reset(3);
     expect_reg(REG_VERSION, 32'h0001_0001, "version");
     expect_reg(REG_MAINT_STATUS, 0, "status out of reset");
-    reg_read(12'h10c, data, 1'b1);
-    reg_write(12'h10c, '1, 4'hf, 1'b1);
+    expect_reg(REG_MAINT_VISITS, 0, "visits out of reset");
+    reg_write(REG_MAINT_VISITS, '1, 4'hf, 1'b1);
+    expect_reg(REG_MAINT_VISITS, 0, "visits after a write");
+    reg_read(12'h110, data, 1'b1);
+    reg_write(12'h110, '1, 4'hf, 1'b1);
     reg_read(12'h030, data, 1'b1);
 
     // Refused during the init walk
@@ -826,6 +971,8 @@ module tb_maint;
       p_write = 30;
       p_result = $urandom_range(60, 10);
       p_wbb_traffic = 5;
+      p_replay = 10;
+      p_traffic_fill = 20;
       p_grant = $urandom_range(90, 20);
       wbb_delay = $urandom_range(2, 1);
       cycles($urandom_range(80, 20));
@@ -950,7 +1097,16 @@ module tb_maint;
     result = '0;
     maint_done_valid = 1'b0;
     maint_remaining = '0;
+    maint_report = '0;
+    tag_write = '0;
     grant_ok = 1'b0;
+    w_held = -1;
+    w_claim = 1'b0;
+    w_walk = '0;
+    claims_held = 0;
+    claims_used = 0;
+    grants = 0;
+    empty_ends = 0;
     cycle = 0;
     errors = 0;
     passed = 0;
@@ -980,8 +1136,14 @@ module tb_maint;
       error("no pass met a pending fill");
       failed++;
     end
+    if (claims_used == 0) begin
+      error("no write-back used a held entry");
+      failed++;
+    end
     $display("%0d commands completed, %0d write-backs, %0d passes met a pending fill",
              complete_count, maint_writebacks, replays_seen);
+    $display("%0d entries held for the walk, %0d used, %0d sets ended by tag writes",
+             claims_held, claims_used, empty_ends);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "maintenance unit test failed");
     $finish;
