@@ -5,7 +5,8 @@ from dataclasses import dataclass, field
 REG_MAINT_CMD = 0x100
 REG_MAINT_TARGET = 0x104
 REG_MAINT_STATUS = 0x108
-MAINT_REGISTERS = (REG_MAINT_CMD, REG_MAINT_TARGET, REG_MAINT_STATUS)
+REG_MAINT_VISITS = 0x10C
+MAINT_REGISTERS = (REG_MAINT_CMD, REG_MAINT_TARGET, REG_MAINT_STATUS, REG_MAINT_VISITS)
 
 OP_CLEAN = 1
 OP_INVALIDATE = 2
@@ -102,13 +103,15 @@ class Maintenance:
         self.init_walk = False
         self.running = None
         self.outcome = None
+        self.visits = 0
 
     @property
     def status(self):
         return int(self.busy) * STATUS_BUSY | int(self.done) * STATUS_DONE | int(self.refused) * STATUS_REFUSED
 
     def read_reg(self, offset):
-        return {REG_MAINT_CMD: self.command, REG_MAINT_TARGET: self.target, REG_MAINT_STATUS: self.status}[offset]
+        return {REG_MAINT_CMD: self.command, REG_MAINT_TARGET: self.target, REG_MAINT_STATUS: self.status,
+                REG_MAINT_VISITS: self.visits}[offset]
 
     def write_reg(self, offset, value, strb=0xF):
         """Apply an APB write. Returns the outcome of a command that it started."""
@@ -133,6 +136,8 @@ class Maintenance:
         self.running = Command.decode(command, self.target, self.model.sets)
         self.busy = True
         self.done = False
+        # The walk's op count depends on timing, so the model only knows it before the first start.
+        self.visits = None
         self.outcome = self.walk(self.running) if self.exact else MaintenanceOutcome(self.running)
         return self.outcome
 

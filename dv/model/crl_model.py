@@ -3,9 +3,9 @@
 from dataclasses import dataclass, field
 
 try:
-    from .crl_maint_model import IRQ_MAINT_DONE, MAINT_REGISTERS, Maintenance
+    from .crl_maint_model import IRQ_MAINT_DONE, MAINT_REGISTERS, REG_MAINT_VISITS, Maintenance
 except ImportError:
-    from crl_maint_model import IRQ_MAINT_DONE, MAINT_REGISTERS, Maintenance
+    from crl_maint_model import IRQ_MAINT_DONE, MAINT_REGISTERS, REG_MAINT_VISITS, Maintenance
 
 LINE_BYTES = 64
 OFFSET_BITS = 6
@@ -586,6 +586,8 @@ class SliceModel:
         offset &= 0xFFC
         if offset in (REG_ID, REG_VERSION, REG_BUILD, REG_STATUS, REG_ERROR_ADDR_LO, REG_ERROR_ADDR_HI,
                       REG_PIPE_REPLAYS):
+            raise RegisterError(f"write to read-only register 0x{offset:03x}")
+        if self.maintenance and offset == REG_MAINT_VISITS:
             raise RegisterError(f"write to read-only register 0x{offset:03x}")
         if offset == REG_COUNTER_CLEAR:
             for counts in self.count:

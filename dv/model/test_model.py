@@ -181,7 +181,7 @@ def test_version_and_replay_count(model):
     assert model.read_reg(0x02C) == 0
     with pytest.raises(RegisterError):
         model.write_reg(0x02C, 1)
-    for offset in (0x030, 0x0FC, 0x10C, 0x1FC):
+    for offset in (0x030, 0x0FC, 0x110, 0x1FC):
         with pytest.raises(RegisterError):
             model.read_reg(offset)
 
@@ -601,6 +601,14 @@ def test_maintenance_registers(model):
     model.write_reg(MAINT_STATUS, 0x6)
     model.write_reg(MAINT_CMD, 0x13)
     assert model.read_reg(MAINT_STATUS) == 0x4
+
+
+def test_maintenance_visits(model):
+    assert model.read_reg(0x10C) == 0
+    with pytest.raises(RegisterError):
+        model.write_reg(0x10C, 1)
+    start(model, OP_CLEAN, SCOPE_SLICE)
+    assert model.read_reg(0x10C) is None
 
 
 def test_maintenance_interrupt(model):
