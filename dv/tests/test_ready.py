@@ -40,6 +40,9 @@ class ReadyWatch:
         env = self.env
         dut = env.dut
         readies = [getattr(dut, name) for name in READIES]
+
+        # A test starts the clock and lowers reset in one time step, so its first edge is skipped.
+        await RisingEdge(env.clock)
         while True:
             await RisingEdge(env.clock)
             high = [name for name, handle in zip(READIES, readies) if handle.value == 1]
@@ -253,6 +256,7 @@ async def test_reset_with_parked_requests(dut):
     # Reset, then the walk
     edges = watch.edges_in_reset
     await env.reset(wait_init=False)
+    env.up.r.pause = False
     if watch.edges_in_reset - edges < 4:
         env.fail(f"the watch saw {watch.edges_in_reset - edges} edges in reset")
     reads = len(env.mem.read_log)
