@@ -27,9 +27,9 @@ Address map
      - Global registers
    * - 0x030 to 0x0FF
      - Unmapped
-   * - 0x100 to 0x108
+   * - 0x100 to 0x10C
      - Maintenance engine
-   * - 0x10C to 0x1FF
+   * - 0x110 to 0x1FF
      - Unmapped
    * - 0x200 to 0x3FF
      - Partition configuration, 0x20 bytes per partition
@@ -196,8 +196,15 @@ Maintenance engine
      - RO, W1C
      - 0x0
      - Bit 0 BUSY (read only) is set while a command runs. Bit 1 DONE is set when a command completes, and bit 2 REFUSED when a start was refused. Writing 1 clears DONE or REFUSED, and only byte lane 0 matters for the clear.
+   * - 0x10C
+     - MAINT_VISITS
+     - RO
+     - 0x0
+     - Number of ops the engine has sent into the tag pipeline for the command last started, replayed ops sent again included. Cleared when a start is accepted, and wraps at 32 bits.
 
 OP is 1 for clean, 2 for invalidate and 3 for flush, and SCOPE is 0 for one line (set and way), 1 for one partition and 2 for the whole slice. A write to MAINT_CMD with byte lane 0 enabled and OP not zero asks for a start. The start is refused when the init walk is still running, when a command is busy or when SCOPE is 3. A refused start sets REFUSED and changes nothing else, and MAINT_CMD keeps the command last started. An accepted start stores OP and SCOPE, takes MAINT_TARGET as it is at that moment, clears DONE and sets BUSY from the next cycle. When the command completes, BUSY clears and DONE is set in the same cycle. A write with OP zero, or without byte lane 0, does nothing. A write of 1 to DONE or REFUSED in the cycle in which the engine sets it leaves it set. BUSY is also set while the command waits for the writes accepted before it.
+
+MAINT_VISITS counts an op in the cycle after it enters T0, so it is final once DONE is set. A refused start leaves it alone, and an accepted start clears it whatever its value.
 
 The operation itself is described under Maintenance operations in the interface specification.
 

@@ -88,6 +88,9 @@
 #define CRL_MAINT_STATUS_DONE 0x00000002u
 #define CRL_MAINT_STATUS_REFUSED 0x00000004u
 
+/* Ops sent into the tag pipeline by the command last started, read only */
+#define CRL_MAINT_VISITS 0x10Cu
+
 /* Partition configuration */
 #define CRL_PART_BASE 0x200u
 #define CRL_PART_STRIDE 0x20u

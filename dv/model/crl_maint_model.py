@@ -5,7 +5,8 @@ from dataclasses import dataclass, field
 REG_MAINT_CMD = 0x100
 REG_MAINT_TARGET = 0x104
 REG_MAINT_STATUS = 0x108
-MAINT_REGISTERS = (REG_MAINT_CMD, REG_MAINT_TARGET, REG_MAINT_STATUS)
+REG_MAINT_VISITS = 0x10C
+MAINT_REGISTERS = (REG_MAINT_CMD, REG_MAINT_TARGET, REG_MAINT_STATUS, REG_MAINT_VISITS)
 
 OP_CLEAN = 1
 OP_INVALIDATE = 2
@@ -85,7 +86,9 @@ class Maintenance:
 
     The model has no clock. A command takes effect on the tags when it starts and
     stays busy until the test calls complete(). With exact cleared the tags are left
-    alone, for traffic that the model follows only through its data view.
+    alone, for traffic that the model follows only through its data view. MAINT_VISITS
+    reads 0 until the first start, and None after it, because the number of visits
+    depends on timing. Tests check it against the bound in the interface specification.
     """
 
     def __init__(self, model):
@@ -102,13 +105,15 @@ class Maintenance:
         self.init_walk = False
         self.running = None
         self.outcome = None
+        self.visits = 0
 
     @property
     def status(self):
         return int(self.busy) * STATUS_BUSY | int(self.done) * STATUS_DONE | int(self.refused) * STATUS_REFUSED
 
     def read_reg(self, offset):
-        return {REG_MAINT_CMD: self.command, REG_MAINT_TARGET: self.target, REG_MAINT_STATUS: self.status}[offset]
+        return {REG_MAINT_CMD: self.command, REG_MAINT_TARGET: self.target, REG_MAINT_STATUS: self.status,
+                REG_MAINT_VISITS: self.visits}[offset]
 
     def write_reg(self, offset, value, strb=0xF):
         """Apply an APB write. Returns the outcome of a command that it started."""
@@ -130,6 +135,7 @@ class Maintenance:
             self.refused = True
             return None
         self.command = command
+        self.visits = None
         self.running = Command.decode(command, self.target, self.model.sets)
         self.busy = True
         self.done = False

@@ -3,9 +3,9 @@
 from dataclasses import dataclass, field
 
 try:
-    from .crl_maint_model import IRQ_MAINT_DONE, MAINT_REGISTERS, Maintenance
+    from .crl_maint_model import IRQ_MAINT_DONE, MAINT_REGISTERS, REG_MAINT_VISITS, Maintenance
 except ImportError:
-    from crl_maint_model import IRQ_MAINT_DONE, MAINT_REGISTERS, Maintenance
+    from crl_maint_model import IRQ_MAINT_DONE, MAINT_REGISTERS, REG_MAINT_VISITS, Maintenance
 
 LINE_BYTES = 64
 OFFSET_BITS = 6
@@ -596,6 +596,8 @@ class SliceModel:
             if strb & 1:
                 self.error_status &= ~value & 0x3
             return
+        if self.maintenance and offset == REG_MAINT_VISITS:
+            raise RegisterError(f"write to read-only register 0x{offset:03x}")
         if self.maintenance and offset in MAINT_REGISTERS:
             return self.maint.write_reg(offset, value, strb)
 

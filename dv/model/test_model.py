@@ -181,9 +181,12 @@ def test_version_and_replay_count(model):
     assert model.read_reg(0x02C) == 0
     with pytest.raises(RegisterError):
         model.write_reg(0x02C, 1)
-    for offset in (0x030, 0x0FC, 0x10C, 0x1FC):
+    for offset in (0x030, 0x0FC, 0x110, 0x1FC):
         with pytest.raises(RegisterError):
             model.read_reg(offset)
+    assert model.read_reg(0x10C) == 0
+    with pytest.raises(RegisterError):
+        model.write_reg(0x10C, 1)
 
 
 # Insertion predictor

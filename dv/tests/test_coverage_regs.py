@@ -21,8 +21,8 @@ CONFIG_WORDS = 5
 COUNTER_WORDS = 5
 
 # Unmapped gaps, reserved partition words, feedback block and the top half. The maintenance
-# registers at 0x100 to 0x108 have tests of their own.
-REFUSED = (0x030, 0x080, 0x0FC, 0x10C, 0x180, 0x1FC, 0x214, 0x218, 0x21C, 0x3F4, 0x3FC,
+# registers at 0x100 to 0x10C have tests of their own.
+REFUSED = (0x030, 0x080, 0x0FC, 0x110, 0x180, 0x1FC, 0x214, 0x218, 0x21C, 0x3F4, 0x3FC,
            0x414, 0x418, 0x5FC, 0x600, 0x6A0, 0x7FC, 0x800, 0xA04, 0xFFC)
 
 
@@ -100,6 +100,6 @@ async def test_version_and_replay_count(dut):
         await expect_read(env, offset)
         await write(env, offset, env.rng.getrandbits(32))
         await expect_read(env, offset)
-    for offset in (0x030, 0x0FC, 0x10C):
+    for offset in (0x030, 0x0FC, 0x110):
         await expect_read(env, offset)
     env.finish()
