@@ -365,11 +365,13 @@ module crl_wbb
   end
 
   // Write-through allocation
-  // It takes the free entry only in a cycle where the tag pipeline neither allocates nor writes data.
+  // It takes the free entry only in a cycle where the tag pipeline neither allocates nor writes
+  // data, and only below its partition's cap like every other allocation.
 
   assign victim_write = i_victim_valid && !cmd_writes_ram;
   assign o_victim_ready = victim_write;
-  assign wt_alloc = i_wt_valid && o_free_any && !cmd_alloc && !cmd_writes_ram && !i_victim_valid;
+  assign wt_alloc = i_wt_valid && o_free_any && !part_full[i_wt.part] && !cmd_alloc &&
+      !cmd_writes_ram && !i_victim_valid;
   assign o_wt_ready = wt_alloc;
 
   // Drain selection
