@@ -764,9 +764,18 @@ Traffic goes on during the operation.
   outcome. A start is refused while the init walk runs or another command is busy.
 * The engine visits the sets in ascending order (one set for a line command). The operation covers
   the lines present in a set when the walk first visits it, pending fills included. A line whose
-  fill is pending is handled once the fill has landed. Lines that arrive later in other ways of the
-  set are left alone, so a busy set cannot hold the walk. A way noted at the first visit whose line
-  is replaced by another line in scope before the walk reaches it may have the new line handled too.
+  fill is pending is handled once the fill has landed. The first visit records the ways that hold
+  or await a line in scope, and later visits of the set take only those ways. A recorded way leaves
+  the record when its line is handled, or when any tag write changes the way (an allocation, or the
+  invalidation after a fill error), because the new line arrived after the visit and is ordered
+  after the command. A line that arrives in a set after its first visit is therefore never
+  handled, and a busy set cannot hold the walk.
+* A pass over a set writes back at most one dirty line. A maintenance write-back counts against
+  its line's partition limit of 12 WBB entries, and the walk holds at most four WBB entries at
+  once, so at least twelve stay for requests. A write-back refused an entry claims the next entry
+  to free, and requests cannot take that entry. While the line's partition holds 12 entries only an
+  entry freed by that partition can serve the claim, and while the walk holds four only one of
+  the walk's own.
 * Lines already in the WBB when the command starts are written to memory as usual. Invalidate never
   discards a WBB entry.
 * While a clean or flush runs, a full-line write does not cancel a write-back waiting in the WBB.
@@ -781,6 +790,28 @@ Traffic goes on during the operation.
   no predictor counter and sends no feedback event.
 * A reset during an operation ends it with the rest of the slice. BUSY and DONE read zero after
   the reset.
+
+The walk finishes in bounded time whatever the traffic. For a set, let R be the number of ways
+recorded at its first visit (at most 16). The engine sends at most 1 + 2R ops that reach a decision
+for the set in a line or partition command, and at most 1 + 3R in a whole-slice command. In the
+whole slice a recorded line of one partition can turn dirty after a refusal for another partition,
+so a set may see one more refused pass per recorded way. Any op that does not reach a decision
+(replayed by the op directly ahead, or refused a bank queue slot) is followed by one that does,
+because that op goes round alone. MAINT_VISITS is therefore at most the sum over the walked sets of
+2(1 + 2R), or 2(1 + 3R) for a whole-slice command. For example, a partition flush of a 256-set slice
+in which one set holds four lines of the partition and every other set holds none reads at most
+255 x 2 + 2(1 + 8) = 528.
+
+Between two visits of a set the walk waits only for these:
+
+* the fill of a way recorded as pending, until that way's MSHR and then its fill slot have freed
+  (the memory read latency after the MSHR's read is sent, plus the fill's bank write and the
+  return of its read targets);
+* a WBB entry after a refused write-back, until the claim is served, which takes one write-back
+  drain (B response) at a time: the next one of any entry, of the line's partition while that
+  partition holds 12, or of the walk's own while it holds four;
+* a bank queue slot for an op that found the queue full, until the queue has room;
+* its turn at T0, which it shares with ingress and with the invalidations after fill errors.
 
 Requests that meet the walk on one line are ordered either before or after the visit of its set,
 and which one is free. A read of a dirty line in scope of an invalidate may therefore return either

@@ -88,13 +88,15 @@ Verification gaps
 Design weaknesses
 -----------------
 
-- A line refilled into a way just as the way's previous fill frees is a new line of the set that the
-  walk handles too, so a partition with a one-way WAY_MASK that streams misses into one set, timed
-  against its fills, can hold a flush of its partition for as long as the stream lasts (review case
-  MR-3). ``test_maint.test_mr3_refilled_way_during_partition_flush`` (every build) fails on it.
-- A maintenance write-back has no claim on a freed WBB entry, so other partitions' evictions, with
-  B responses timed against the walk, can take every freed entry before the walk's op reaches T3
-  (review case MR-4). No test shows it.
+- The maintenance walk's bound on visits holds whatever the traffic, but its time depends on the
+  downstream and upstream channels. A recorded fill waits for memory and for the return of its read
+  targets, and an op refused a bank queue slot waits until that queue has room, which a stalled R
+  channel can delay for as long as it lasts. No test stalls R during a walk.
+- A claim whose refused line leaves the record before the entry is held still takes the next
+  entry to free, and the walk keeps that entry idle until its next decided op or the end of the
+  command. Requests then have one entry fewer for that time. No test measures it.
+- The bound on a whole-slice walk is 1 + 3R decided visits per set, not 1 + 2R, because a recorded
+  line of another partition can turn dirty between a refused pass and the next one.
 - ARREADY and AWREADY depend combinationally on the partition field of the request on offer,
   because both channels share one acceptance slot and the table share rule depends on the
   partition.

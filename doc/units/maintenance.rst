@@ -1,7 +1,7 @@
 Maintenance engine
 ------------------
 
-The maintenance engine (``crl_maint``) runs the clean, invalidate and flush commands that software starts through MAINT_CMD. It does no cache work itself. It sends one op per set visit into the tag pipeline, which handles the lines and tells the engine which ways are left, and it decides when a command may start and when it is complete. Traffic goes on while a command runs, and the engine's ops take turns with ingress at T0.
+The maintenance engine (``crl_maint``) runs the clean, invalidate and flush commands that software starts through MAINT_CMD. It does no cache work itself. It sends one op per set visit into the tag pipeline, which handles the lines and tells the engine which ways are left, and it decides when a command may start and when it is complete. Traffic goes on while a command runs, and the engine's ops take turns with ingress at T0. The walk finishes in bounded time whatever the traffic, and the bound is given under Maintenance operations in the interface specification.
 
 Start
 ~~~~~
@@ -13,16 +13,41 @@ A command must not overtake a write that was accepted before it. In the start cy
 Walk
 ~~~~
 
-The engine keeps exactly one op in flight. An op carries the kind, the scope, the set, the partition and a way mask. The first visit of a set has every way in the mask, or only the target way for a line command. The tag pipeline notes the ways in scope at that visit, handles every clean line and at most one dirty line in a pass, and reports on ``i_maint_done_valid`` the ways it has not finished in ``i_maint_remaining``. A dirty line that finds no free WBB entry, a second dirty line and a line whose fill is still pending all stay in the mask. The engine sends the same set again with that mask until it comes back empty, and then moves on to the next set.
+The engine keeps exactly one op in flight. An op carries the kind, the scope, the set, the partition, a way mask and a first-visit flag. The first visit of a set has every way in the mask, or only the target way for a line command. The tag pipeline handles every clean line in scope and at most one dirty line in a pass, and reports on ``i_maint_done_valid`` the ways it has not finished in ``i_maint_remaining``, with ``i_maint_report`` telling whether the op reached a decision, which of those ways wait for a fill and whether the write-back was refused a WBB entry. A second dirty line and a line whose fill is still pending stay in the mask. A pass whose write-back is refused changes nothing and keeps every way in scope.
 
-A partition or whole-slice command walks the sets from 0 to SETS - 1, and a line command visits only its target set, of which the bits above the build's set index are dropped. For example, a flush of a partition that owns 16 dirty lines of set 9 visits set 9 at least 16 times, one write-back per pass, so it never needs more WBB entries than are free. While a clean or flush is busy the engine raises ``o_maint_keep_wbb``, and no full-line write may then cancel a write-back waiting in the WBB.
+A partition or whole-slice command walks the sets from 0 to SETS - 1, and a line command visits only its target set, of which the bits above the build's set index are dropped.
+
+Record
+^^^^^^
+
+The first visit that reaches a decision sets the record of the set. The engine keeps the ways it left as the mask for later visits, and ``crl_tag_maint`` keeps the tags that the visit read for all 16 ways. A later visit takes a way only while it is valid and its tag still equals the recorded one, so a way holding another line drops out of the record at that visit. The engine also watches the tag writes from T4 (``i_tag_write``) and clears a recorded way as soon as a tag write of its set names it, whether from an allocation, the invalidation after a fill error or the walk's own invalidation. We clear on the write rather than wait for the compare, because a line can come back into the same way with the same tag (after an error fill, for example), and that line arrived after the visit.
+
+Replays do not count as visits here. A first visit that is replayed is sent again as a first visit and records the tags again, so the record always belongs to the visit that decided. A later visit that is replayed is sent again with the record as it stands.
+
+Waits
+^^^^^
+
+After a decided visit that leaves ways, the engine waits before it sends the set again. Ways reported as waiting for a fill are held until no MSHR and no fill slot of the walked set names them any more. The engine compares every MSHR and fill slot against its set each cycle for this, one cycle late. A fill slot that frees for any reason ends the wait, an error fill included, and a new allocation into the way clears it from the record anyway. After a refused write-back the engine also waits until the WBB holds an entry for the walk (``i_walk_held``). When the record runs empty during a wait, for example because traffic reallocated every recorded way, the engine goes straight to the next set.
+
+For example, a flush of a partition that owns 16 dirty lines of set 9 visits set 9 at least 16 times, one write-back per pass. If the same partition, limited to one way by its WAY_MASK, streams misses into set 9 meanwhile, the first visit records that way with its pending fill, and the first allocation after the fill frees takes the way out of the record, so the stream cannot hold the walk.
+
+WBB entries of the walk
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The WBB marks the entries allocated by maintenance write-backs and lets the walk hold at most four (``WBB_WALK_MAX``), counting the entry held for it. A maintenance write-back also counts against its line's partition limit of 12 entries like any victim. When a pass is refused an entry, the op claims the next entry to free, and the WBB takes the first freed entry that keeps both limits: any entry while the line's partition holds fewer than 12 and the walk fewer than four, otherwise one freed by that partition or by the walk. The held entry is counted for the claiming partition from that cycle, so that partition's own misses cannot fill its share again. The WBB skips a hold in a cycle where a request allocates for the same partition, because a partition count takes one increment per cycle. Requests and write-throughs never see the held entry as free.
+
+The next write-back of the walk whose line belongs to the held entry's partition takes it without counting again. A decided op that does not use it gives it back, and so does the end of the command. While a clean or flush is busy the engine raises ``o_maint_keep_wbb``, and no full-line write may then cancel a write-back waiting in the WBB.
+
+An op whose write-back finds its bank queue full does not reach a decision and goes round alone, like an op replayed by a change ahead of it. The tag pipeline sends it once the pipeline is empty and its bank has room, so it reaches a decision.
 
 Completion
 ~~~~~~~~~~
 
 When the last set comes back empty, the engine waits two cycles and then copies the WBB entries that are not free. The wait is there because the write-back chosen by the last pass appears in ``i_wbb_status`` one cycle after the op left T3, or two cycles if the command to the WBB is registered once more on its way. A bit of the copy clears when its entry is seen free. An entry is freed by its write response, or during an invalidate also by a full-line write that cancels it. Once the copy is empty the engine raises ``o_complete`` for one cycle and goes idle, and the register file clears BUSY and sets DONE in the next cycle.
 
-A reset ends a command at any point. The engine returns to idle, and BUSY and DONE read zero.
+A reset ends a command at any point. The engine returns to idle, and BUSY and DONE read zero. The WBB drops the claim and gives back the held entry as soon as the engine is idle.
+
+The register file counts every op that enters T0 (``o_maint_grant``) in MAINT_VISITS, one cycle late, and clears the count when it accepts a start.
 
 Ports
 ~~~~~
@@ -64,6 +89,18 @@ Ports
    * - ``i_maint_done_valid``, ``i_maint_remaining``
      - in
      - The op left T3, with the ways of its set still to handle
+   * - ``i_maint_report``
+     - in
+     - With the done: the op reached a decision, its ways waiting for a fill, and a refused write-back
+   * - ``i_tag_write``
+     - in
+     - Tag write from T4 (set and ways), which clears recorded ways of the walked set
+   * - ``i_mshr_status``, ``i_fill_status``
+     - in
+     - MSHRs and fill slots, used for the pending fills of the walked set
+   * - ``i_walk_held``
+     - in
+     - The WBB holds an entry for the walk
    * - ``o_maint_keep_wbb``
      - out
      - A clean or flush is busy, so no overtake may cancel a WBB entry
@@ -74,12 +111,12 @@ Ports
 Assertions
 ~~~~~~~~~~
 
-The engine checks that a start comes only while it is idle and names a kind and a legal scope, that an op is offered only while busy and after the start gate has emptied, that an op is held until granted, that a grant only meets an offered op and a done only an op in flight, that the remaining mask lies within the ways sent, and that sets are visited in ascending order with every way at a first visit and one way for a line command. It also checks that the keep flag is up for a busy clean or flush and that completion is reported once. The register file checks that a start is passed on only while the engine is idle and the init walk is done.
+The engine checks that a start comes only while it is idle and names a kind and a legal scope, that an op is offered only while busy, after the start gate has emptied and with no fill wait left, that an op is held until granted (its ways may only shrink meanwhile), that a grant only meets an offered op and a done only an op in flight, that the record only shrinks between the visits of a set and holds every way waited for, and that sets are visited in ascending order with every way at a first visit, a first visit at every new set and at most one way for a line command. It also checks that the keep flag is up for a busy clean or flush and that completion is reported once. The tag pipeline checks that the remaining mask lies within the ways sent, that a write-back takes the held entry or a free entry within both limits, and that a refused op sends no command. The WBB checks that only a walk write-back takes the held entry, that no other allocation takes it, that the walk never holds more than four entries and that no partition holds more than 12. The register file checks that a start is passed on only while the engine is idle and the init walk is done.
 
 Unit test
 ~~~~~~~~~
 
-The testbench in ``dv/unit/maint`` runs the register file and the engine together on the simulator, with 32 sets and with 256 sets. A stand-in tag pipeline grants at random and computes the remaining ways from its own model of the set contents, with pending fills, random traffic and a stand-in WBB whose entries drain after a random time. A stand-in request table opens writes and reports results and replays at random. The testbench drives the registers over APB. Run ``make test`` there. It prints one line per test and ends with the pass and fail counts.
+The testbench in ``dv/unit/maint`` runs the register file and the engine together on the simulator, with 32 sets and with 256 sets. A stand-in tag pipeline grants at random, replays ops at random and computes the remaining ways from its own model of the set contents, with pending fills shown in the MSHR status, random traffic that announces its tag writes, and a stand-in WBB whose entries drain after a random time. The stand-in WBB keeps the walk to four entries and serves a claim with the next entry to free. A stand-in request table opens writes and reports results and replays at random. The testbench drives the registers over APB. Run ``make test`` there. It prints one line per test and ends with the pass and fail counts.
 
 .. list-table::
    :header-rows: 1
@@ -88,7 +125,7 @@ The testbench in ``dv/unit/maint`` runs the register file and the engine togethe
    * - Test
      - What it shows
    * - ``registers``
-     - VERSION, PSLVERR on unmapped offsets, refusal during the init walk and for SCOPE 3, writes that ask for nothing, MAINT_TARGET under strobes, REFUSED clear rules, PIPE_REPLAYS and its clear, the IRQ_ENABLE bits
+     - VERSION, MAINT_VISITS out of reset and PSLVERR on its write, PSLVERR on unmapped offsets, refusal during the init walk and for SCOPE 3, writes that ask for nothing, MAINT_TARGET under strobes, REFUSED clear rules, PIPE_REPLAYS and its clear, the IRQ_ENABLE bits
    * - ``line_commands``
      - Clean, flush and invalidate of one line touch only that line, a pending fill holds the line, high SET bits are dropped, and the write-back of the last pass delays completion when it shows two cycles late
    * - ``dirty_set``
@@ -98,6 +135,6 @@ The testbench in ``dv/unit/maint`` runs the register file and the engine togethe
    * - ``completion``
      - Completion waits for a held write-back, a DONE clear in the cycle DONE is set leaves it set, and DONE drives the interrupt
    * - ``random_walks``
-     - Partition and whole-slice commands of every kind under traffic, fills, write gating and WBB traffic visit every set in order, and every line noted at a first visit is handled
+     - Partition and whole-slice commands of every kind under traffic, fills, replays, write gating and WBB traffic visit every set in order with the expected record, never send a set again before its recorded fills have freed or its claim is held, stay within 1 + 3R decided visits per set, and handle every line noted at a first visit that traffic did not replace. MAINT_VISITS equals the grants counted by the testbench after every command.
    * - ``busy_and_reset``
      - A start while busy is refused and changes nothing, a reset in the middle of a walk leaves the engine idle with BUSY and DONE clear, and the next command runs normally

@@ -152,7 +152,7 @@ The predictor's init walk takes 2,048 cycles whatever SETS is, so at fewer sets 
 Maintenance ops
 ~~~~~~~~~~~~~~~
 
-The maintenance engine sends one op per visit of a set, with the kind, scope and the ways still to handle, and keeps one op in flight. T2 finds the ways of the op that hold a valid line in scope (any valid line for a line or slice command, a line owned by the named partition for a partition command) and leaves those with a pending fill, from the same pending mask that allocations use. It then plans the op on the rest, and T3 carries the plan out.
+The maintenance engine sends one op per visit of a set, with the kind, scope and the ways still to handle, and keeps one op in flight. T2 finds the ways of the op that hold a valid line in scope (any valid line for a line or slice command, a line owned by the named partition for a partition command) and leaves those with a pending fill, from the same pending mask that allocations use. At the first visit of a set ``crl_tag_maint`` keeps the tags of all 16 ways, and at later visits a way counts only while its tag still equals the kept one. It then plans the op on the rest, and T3 carries the plan out.
 
 .. list-table::
    :header-rows: 1
@@ -169,7 +169,9 @@ The maintenance engine sends one op per visit of a set, with the kind, scope and
 
 A write-back allocates a WBB entry like a dirty victim, charged to the line's owner and counted in its WRITEBACKS, and sends a victim read to the bank. The invalidated ways are written with one tag write under a way mask, since every way is its own RAM, and their dirty and reuse bits are cleared while the RRPV stays. Each owner's occupancy falls by the number of its lines invalidated. The op leaves T3 with ``o_maint_done_valid`` and ``o_maint_remaining``, which holds the ways with a pending fill and the dirty lines not yet written back, and zero ends the visit. For example, a flush of a set with clean lines in ways 0 and 1 and dirty ones in ways 2 and 5 invalidates ways 0, 1 and 2, writes way 2 back and leaves way 5, and the next op writes way 5 back and leaves nothing.
 
-A maintenance op replays as a whole, with every way of the op left, when it is stale, when the op directly ahead changed its set in any way, and when its write-back finds no WBB entry allowed for the owner or no room in the bank queue. Only the first two count as pipeline replays. Maintenance counts no hit, miss or eviction, trains no predictor counter and sends no feedback event.
+A maintenance op replays as a whole, with every way of the op left, when it is stale, when the op directly ahead changed its set in any way, and when its write-back finds no room in the bank queue. Only the first two count as pipeline replays. After any of the three the op goes round again alone, once the pipeline is empty and its bank has room. A write-back finds its WBB entry in the entry held for the walk when the line belongs to the held entry's partition, and otherwise needs a free entry below the owner's cap and below the walk's limit of four entries. When it finds none, the op still reaches a decision but changes nothing, reports every way in scope as left and claims the next entry to free (``o_walk_claim``), as described in the maintenance engine's page. A decided op that does not use the held entry gives it back. Maintenance counts no hit, miss or eviction, trains no predictor counter and sends no feedback event.
+
+Every T4 tag write is also offered to the maintenance engine on ``o_tag_write``, which takes the written ways out of the record of the set it walks.
 
 An invalidate of several lines of one partition moves its count by more than one in a cycle, which the limit flags of the next cycle were not compared for. For that cycle the occupancy unit marks the partition protected and reports the flags as unsure, and an allocation in T2 or T3 then replays.
 
