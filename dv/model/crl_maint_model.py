@@ -86,7 +86,9 @@ class Maintenance:
 
     The model has no clock. A command takes effect on the tags when it starts and
     stays busy until the test calls complete(). With exact cleared the tags are left
-    alone, for traffic that the model follows only through its data view.
+    alone, for traffic that the model follows only through its data view. MAINT_VISITS
+    reads 0 until the first start, and None after it, because the number of visits
+    depends on timing. Tests check it against the bound in the interface specification.
     """
 
     def __init__(self, model):
@@ -133,11 +135,10 @@ class Maintenance:
             self.refused = True
             return None
         self.command = command
+        self.visits = None
         self.running = Command.decode(command, self.target, self.model.sets)
         self.busy = True
         self.done = False
-        # The walk's op count depends on timing, so the model only knows it before the first start.
-        self.visits = None
         self.outcome = self.walk(self.running) if self.exact else MaintenanceOutcome(self.running)
         return self.outcome
 

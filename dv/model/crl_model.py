@@ -587,8 +587,6 @@ class SliceModel:
         if offset in (REG_ID, REG_VERSION, REG_BUILD, REG_STATUS, REG_ERROR_ADDR_LO, REG_ERROR_ADDR_HI,
                       REG_PIPE_REPLAYS):
             raise RegisterError(f"write to read-only register 0x{offset:03x}")
-        if self.maintenance and offset == REG_MAINT_VISITS:
-            raise RegisterError(f"write to read-only register 0x{offset:03x}")
         if offset == REG_COUNTER_CLEAR:
             for counts in self.count:
                 counts.update(dict.fromkeys(COUNTER_NAMES, 0))
@@ -598,6 +596,8 @@ class SliceModel:
             if strb & 1:
                 self.error_status &= ~value & 0x3
             return
+        if self.maintenance and offset == REG_MAINT_VISITS:
+            raise RegisterError(f"write to read-only register 0x{offset:03x}")
         if self.maintenance and offset in MAINT_REGISTERS:
             return self.maint.write_reg(offset, value, strb)
 

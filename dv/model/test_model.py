@@ -184,6 +184,9 @@ def test_version_and_replay_count(model):
     for offset in (0x030, 0x0FC, 0x110, 0x1FC):
         with pytest.raises(RegisterError):
             model.read_reg(offset)
+    assert model.read_reg(0x10C) == 0
+    with pytest.raises(RegisterError):
+        model.write_reg(0x10C, 1)
 
 
 # Insertion predictor

@@ -100,6 +100,6 @@ async def test_version_and_replay_count(dut):
         await expect_read(env, offset)
         await write(env, offset, env.rng.getrandbits(32))
         await expect_read(env, offset)
-    for offset in (0x030, 0x0FC, 0x10C, 0x110):
+    for offset in (0x030, 0x0FC, 0x110):
         await expect_read(env, offset)
     env.finish()
