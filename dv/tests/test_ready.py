@@ -189,12 +189,17 @@ async def test_parked_write_beside_read(dut):
     beats = WBeats(env)
     miss, writes, accepted = await park_write(env, held, own)
     parked = writes[accepted - 1]
-    taken_when_parked = beats.taken
+
+    # WREADY stays low for the beat of an AW in the skid register.
+    if beats.taken != accepted - 1:
+        env.fail(f"{beats.taken} W beats taken with {accepted - 1} AWs in the table and one in the skid register")
     reads = [env.up.read(line, ident=3, user=other) for line in hits]
     for read in reads:
         await env.wait_request(read, limit=500)
     if env.dut.s_axi_awready.value != 0:
         env.fail("AWREADY rose while the parked write still waits for its partition's table share")
+    if beats.taken != accepted - 1:
+        env.fail("the W beat of the parked write was taken while its AW waits in the skid register")
     env.mem.release(held)
     await env.wait_request(miss)
     for write in writes:
@@ -203,8 +208,6 @@ async def test_parked_write_beside_read(dut):
     beats.task.cancel()
     if beats.taken != len(writes):
         env.fail(f"{beats.taken} W beats taken for {len(writes)} writes")
-    log.info(f"W beats taken by the time AW parked: {taken_when_parked} of {accepted} accepted AWs, "
-                  f"{beats.while_aw_blocked} taken while AW was blocked")
     if parked.resp != OKAY:
         env.fail(f"{parked.describe()}: parked write answered {parked.resp}")
 
@@ -217,12 +220,11 @@ async def test_parked_write_beside_read(dut):
 
 
 class WBeats:
-    """Counts W handshakes, and those taken while AWREADY is low."""
+    """Counts W handshakes."""
 
     def __init__(self, env):
         self.env = env
         self.taken = 0
-        self.while_aw_blocked = 0
         self.task = cocotb.start_soon(self._run())
 
     async def _run(self):
@@ -231,8 +233,6 @@ class WBeats:
             await RisingEdge(self.env.clock)
             if self.env.reset_signal.value == 1 and dut.s_axi_wvalid.value == 1 and dut.s_axi_wready.value == 1:
                 self.taken += 1
-                if dut.s_axi_awready.value == 0 and dut.s_axi_awvalid.value == 1:
-                    self.while_aw_blocked += 1
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")

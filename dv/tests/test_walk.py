@@ -33,23 +33,24 @@ DRAIN_SLACK = 32
 DONE_SLACK = 400
 
 
-def visit_bound(recorded):
+def visit_bound(recorded, scope=SCOPE_PARTITION):
     """Largest MAINT_VISITS for one command.
 
-    recorded holds, for every set the command walks, the number of ways recorded at its first
-    visit. Each set takes at most one visit per recorded way and the first visit, and each of
-    those ops may be replayed once.
+    recorded holds, for every set the command walks, the number of ways R recorded at its first
+    visit. A set takes at most 1 + 2R decided ops, or 1 + 3R in a whole-slice command, and each
+    may be preceded by one that is not decided.
     """
-    return sum(2 * (1 + 2 * ways) for ways in recorded)
+    per_way = 3 if scope == SCOPE_SLICE else 2
+    return sum(2 * (1 + per_way * ways) for ways in recorded)
 
 
-def cycle_budget(recorded, fill_wait, drain_wait, write_backs):
+def cycle_budget(recorded, fill_wait, drain_wait, write_backs, scope=SCOPE_PARTITION):
     """Cycles from the start to DONE: every op, a fill wait per recorded way, and one drain per write-back.
 
     The last drain is the one that completion waits for.
     """
-    return (OP_CYCLES * visit_bound(recorded) + sum(recorded) * fill_wait + (write_backs + 1) * drain_wait
-            + DONE_SLACK)
+    return (OP_CYCLES * visit_bound(recorded, scope) + sum(recorded) * fill_wait
+            + (write_backs + 1) * drain_wait + DONE_SLACK)
 
 
 async def start(dut, latency=30):
@@ -78,7 +79,7 @@ async def check_walk(env, run, recorded, budget, held=0):
     env.record(f"{run.name} cycles", elapsed, budget, elapsed <= budget)
     if elapsed > budget:
         env.fail(f"{run.name}: DONE after {elapsed} cycles, the budget is {budget}")
-    bound = visit_bound(recorded)
+    bound = visit_bound(recorded, run.scope)
     visits = await reg_read(env, REG_MAINT_VISITS)
     log.info(f"{run.name}: MAINT_VISITS {visits}, bound {bound}")
     env.record(f"{run.name} visits", visits, bound, visits <= bound)
@@ -344,7 +345,8 @@ async def test_wk2_slice_flush_beside_dirty_misses(dut):
                                                 lambda: running["now"]))
     recorded = recorded_ways(env, dirty, busy_sets)
     write_backs = len(dirty) + WAYS * len(busy_sets)
-    budget = cycle_budget(recorded, env.mem.latency + FILL_SLACK, env.mem.write_latency + DRAIN_SLACK, write_backs)
+    budget = cycle_budget(recorded, env.mem.latency + FILL_SLACK, env.mem.write_latency + DRAIN_SLACK, write_backs,
+                          SCOPE_SLICE)
     await check_walk(env, run, recorded, budget)
     running["now"] = False
     progress.cancel()
