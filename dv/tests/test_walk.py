@@ -2,6 +2,7 @@
 
 import logging
 import random
+from collections import deque
 
 import cocotb
 from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge, Timer
@@ -9,7 +10,7 @@ from cocotbext.axi.axi_channels import AxiBTransaction
 
 from crl_env import (FULL_STRB, LINE_BYTES, OKAY, PERIOD_NS, SLVERR, WBB_ENTRIES, first_difference,
                      random_line_data, user_bits)
-from crl_maint_model import (OP_FLUSH, OP_INVALIDATE, REG_MAINT_STATUS, SCOPE_PARTITION, SCOPE_SLICE, STATUS_BUSY)
+from crl_maint_model import (Command, OP_FLUSH, OP_INVALIDATE, REG_MAINT_STATUS, SCOPE_PARTITION, SCOPE_SLICE, STATUS_BUSY)
 from crl_serial import check_counters, serial_op
 from test_maint import (PART_CONFIG, PART_STRIDE, Placed, expect_reg, fill_serial, fresh_lines, maint_env,
                         read_all, read_all_racing, reg_read, reg_write, spread, spread_sets, start_command,
@@ -61,10 +62,15 @@ async def start(dut, latency=30):
     return env
 
 
-def recorded_ways(env, lines_in_scope, busy_sets=()):
-    """Ways per set that hold or await a line in scope, with every way of a busy set counted."""
+def recorded_ways(env, scope, part=0, busy_sets=(), awaited=()):
+    """Ways per set that hold or await a line in scope, taken from the model before the start.
+
+    Every way of a busy set counts, because its lines race the walk, and awaited lines are fills
+    in flight that the model has already decided.
+    """
     recorded = [0] * env.build.sets
-    for line in lines_in_scope:
+    lines = env.model.maint.lines_in_scope(Command(OP_FLUSH, scope, part=part))
+    for line in lines + list(awaited):
         recorded[env.build.set_of(line)] += 1
     for set_index in busy_sets:
         recorded[set_index] = WAYS
@@ -92,25 +98,28 @@ async def check_walk(env, run, recorded, budget, held=0):
 
 # Downstream write responses released in bursts
 class BurstGate:
-    """Holds every B until the next release, which comes once every `period` cycles."""
+    """Holds every B until a release, which lets out the oldest `burst` of them every `period` cycles."""
 
-    def __init__(self, env, period):
+    def __init__(self, env, period, burst):
         self.env = env
         self.period = period
-        self.release = Event()
+        self.burst = burst
+        self.waiting = deque()
         env.mem._write_response = self._write_response
         self.task = cocotb.start_soon(self._run())
 
     async def _run(self):
         while True:
             await ClockCycles(self.env.clock, self.period)
-            release, self.release = self.release, Event()
-            release.set()
+            for _ in range(min(self.burst, len(self.waiting))):
+                self.waiting.popleft().set()
 
     async def _write_response(self, ident, line):
         mem = self.env.mem
         await Timer((mem.write_latency - 0.5) * PERIOD_NS, "ns")
-        await self.release.wait()
+        release = Event()
+        self.waiting.append(release)
+        await release.wait()
         await FallingEdge(self.env.clock)
         error = line in mem.write_error_lines
         mem.b.send_nowait(AxiBTransaction(bid=ident, bresp=SLVERR if error else OKAY))
@@ -118,7 +127,8 @@ class BurstGate:
     def stop(self):
         self.task.cancel()
         del self.env.mem._write_response
-        self.release.set()
+        while self.waiting:
+            self.waiting.popleft().set()
 
 
 class WbbWatch:
@@ -251,35 +261,38 @@ async def stop_streams(env, streams, tasks):
 @cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def test_mr4_partition_flush_with_contested_entries(dut):
     env = await start(dut)
-    period = 160
-    gate = BurstGate(env, period)
     owner = user_bits(part=1, core=1)
-    walked_sets = spread_sets(env, 12, first=4)
-    dirty = []
-    for set_index in walked_sets:
-        dirty += await fill_serial(env, set_index, 2, owner, 0x3000)
-    busy_sets = other_sets(env, set(walked_sets), 4, env.build.sets // 2 + 1)
+    busy_sets = other_sets(env, set(spread_sets(env, 12, first=4)), 4, env.build.sets // 2 + 1)
 
-    # Partitions 2 and 3 evict their own dirty lines and keep all 16 entries taken
-    streams = [Stream(env, 2, busy_sets[:2], 0x10000, 12), Stream(env, 3, busy_sets[2:], 0x20000, 12)]
-    owners = {set_index: stream.part for stream in streams for set_index in stream.sets}
-    watch = WbbWatch(env, lambda line: 1 if line in dirty else owners.get(env.build.set_of(line)), dirty)
-    tasks = [cocotb.start_soon(stream.run()) for stream in streams]
-    await ClockCycles(env.clock, 6 * period)
-    if watch.most_total < WBB_ENTRIES:
-        env.fail(f"at most {watch.most_total} writes were in flight, the case needs a full WBB")
+    # One B at a time, then bursts of four
+    for round_index, (period, burst) in enumerate(((64, 1), (200, 4))):
+        dirty = []
+        for set_index in spread_sets(env, 12, first=4):
+            dirty += await fill_serial(env, set_index, 2, owner, 0x3000 + 0x10 * round_index)
+        gate = BurstGate(env, period, burst)
 
-    run = await start_command(env, OP_FLUSH, SCOPE_PARTITION, part=1)
-    recorded = recorded_ways(env, dirty)
-    budget = cycle_budget(recorded, 0, period + env.mem.write_latency + DRAIN_SLACK, len(dirty))
-    await check_walk(env, run, recorded, budget)
-    await stop_streams(env, streams, tasks)
-    gate.stop()
-    check_memory(env, run, dirty)
-    log.info(f"most writes in flight {watch.most}, of them maintenance {watch.most_maintenance}")
-    await read_all(env, dirty)
-    await read_all_racing(env, streams[0].lines[-32:] + streams[1].lines[-32:])
-    await check_counters(env, (1,))
+        # Partitions 2 and 3 evict their own dirty lines and keep all 16 entries taken
+        first_tag = 0x10000 * (round_index + 1)
+        streams = [Stream(env, 2, busy_sets[:2], first_tag, 12), Stream(env, 3, busy_sets[2:], first_tag + 0x8000, 12)]
+        owners = {set_index: stream.part for stream in streams for set_index in stream.sets}
+        watch = WbbWatch(env, lambda line: 1 if line in dirty else owners.get(env.build.set_of(line)), dirty)
+        tasks = [cocotb.start_soon(stream.run()) for stream in streams]
+        await ClockCycles(env.clock, 24 * period // burst)
+        if watch.most_total < WBB_ENTRIES:
+            env.fail(f"at most {watch.most_total} writes were in flight, the case needs a full WBB")
+
+        recorded = recorded_ways(env, SCOPE_PARTITION, part=1)
+        run = await start_command(env, OP_FLUSH, SCOPE_PARTITION, part=1)
+        budget = cycle_budget(recorded, 0, period + env.mem.write_latency + DRAIN_SLACK, len(dirty))
+        await check_walk(env, run, recorded, budget)
+        await stop_streams(env, streams, tasks)
+        gate.stop()
+        watch.task.cancel()
+        check_memory(env, run, dirty)
+        log.info(f"most writes in flight {watch.most}, of them maintenance {watch.most_maintenance}")
+        await read_all(env, dirty)
+        await read_all_racing(env, streams[0].lines[-32:] + streams[1].lines[-32:])
+        await check_counters(env, (1,))
     env.finish()
 
 
@@ -304,8 +317,8 @@ async def test_wk1_flush_of_partition_at_wbb_limit(dut):
         env.fail(f"partition 1 reached only {watch.most.get(1, 0)} writes in flight, the case needs "
                  f"{WBB_PART_LIMIT}")
 
+    recorded = recorded_ways(env, SCOPE_PARTITION, part=1, busy_sets=busy_sets)
     run = await start_command(env, OP_FLUSH, SCOPE_PARTITION, part=1)
-    recorded = recorded_ways(env, dirty, busy_sets)
     write_backs = len(dirty) + WAYS * len(busy_sets)
     budget = cycle_budget(recorded, 0, env.mem.write_latency + DRAIN_SLACK, write_backs)
     await check_walk(env, run, recorded, budget)
@@ -339,11 +352,11 @@ async def test_wk2_slice_flush_beside_dirty_misses(dut):
     task = cocotb.start_soon(stream.run())
     await ClockCycles(env.clock, 3 * env.mem.write_latency)
 
+    recorded = recorded_ways(env, SCOPE_SLICE, busy_sets=busy_sets)
     run = await start_command(env, OP_FLUSH, SCOPE_SLICE)
     running = {"now": True}
     progress = cocotb.start_soon(watch_progress(env, stream, 2 * env.mem.write_latency + 400,
                                                 lambda: running["now"]))
-    recorded = recorded_ways(env, dirty, busy_sets)
     write_backs = len(dirty) + WAYS * len(busy_sets)
     budget = cycle_budget(recorded, env.mem.latency + FILL_SLACK, env.mem.write_latency + DRAIN_SLACK, write_backs,
                           SCOPE_SLICE)
@@ -387,6 +400,7 @@ async def wk3_case(env, op):
     await env.wait_memory_read(failing)
     await reg_write(env, PART_CONFIG + PART_STRIDE * 1, 1 << way)
 
+    recorded = recorded_ways(env, SCOPE_PARTITION, part=1, awaited=[failing])
     run = await start_command(env, op, SCOPE_PARTITION, part=1)
     held_from = env.cycle
     await ClockCycles(env.clock, OP_CYCLES * visit_bound([0] * (set_index + 1)) + 200)
@@ -407,7 +421,6 @@ async def wk3_case(env, op):
     await env.wait_request(read)
     await env.wait_request(write)
 
-    recorded = recorded_ways(env, dirty + elsewhere + [failing])
     write_backs = len(dirty + elsewhere) if op == OP_FLUSH else 0
     budget = cycle_budget(recorded, env.mem.latency + FILL_SLACK, env.mem.write_latency + DRAIN_SLACK, write_backs)
     await check_walk(env, run, recorded, budget, held)
