@@ -364,6 +364,74 @@ order of a race free, they check only that each outcome fits one of the legal or
    * - ``test_coverage_regs.test_version_and_replay_count``
      - VERSION and PIPE_REPLAYS, and the unmapped words around them
 
+Maintenance walk and upstream ready tests
+-----------------------------------------
+
+``test_walk`` puts the maintenance walk under contention for WBB entries and fill slots and
+checks that it ends within its bound. Every test reads MAINT_VISITS after DONE and holds it to
+the sum over the walked sets of 2(1 + 2R), or 2(1 + 3R) for a whole-slice command, where R is the
+number of ways that hold or await a line in scope at the start. We take R from the model, and count
+all 16 ways in a set whose lines race the walk. The time from the MAINT_CMD access to DONE is held
+to a cycle budget made from the same bound. No walk rate is specified, so the budget allows 8
+cycles for each op of the bound, the memory latency for each recorded way, and one write-back drain
+(the B delay the test configures) for each write-back and one more for completion. After the walk
+the memory image of every line that only the walk touched is compared with the model, and every
+line is read back through the scoreboard.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Test
+     - Reaches
+   * - ``test_walk.test_mr4_partition_flush_with_contested_entries``
+     - A partition flush while two other partitions keep all 16 WBB entries busy with dirty
+       evictions. B responses are held and let out one every 64 cycles, then four every 200
+       cycles, so every freed entry is contested.
+   * - ``test_walk.test_wk1_flush_of_partition_at_wbb_limit``
+     - A partition flush while the partition itself holds 12 entries with its own dirty evictions
+       (B after 300 cycles)
+   * - ``test_walk.test_wk2_slice_flush_beside_dirty_misses``
+     - A slice flush of 288 dirty lines beside another partition's read and write misses, whose
+       requests must be accepted and answered in every window of the walk. Only the walk writes the
+       dirty lines back, so their writes in flight must never exceed four. The walk's write-backs of
+       the other partition's lines cannot be told apart from its evictions at the ports, and the
+       RTL assertions cover those.
+   * - ``test_walk.test_wk3_partition_flush_with_error_fill``,
+       ``test_walk.test_wk3_partition_invalidate_with_error_fill``
+     - A recorded way whose fill is held at the start and then fails, then a write that may only
+       take that way. The write arrived after the visit, so it must stay in the cache, dirty.
+
+Every test also watches, at each edge, each partition's writes in flight (at most 12) and the
+upstream readies.
+
+``test_ready`` covers the registered readies and the skid registers. A monitor fails when ARREADY,
+AWREADY or WREADY is high at an edge where reset is low or inside the init walk.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Test
+     - Reaches
+   * - ``test_ready.test_parked_read_beside_write``
+     - Reads of one partition with R held until its tracker share of 68 is used. Exactly one more
+       handshake completes and waits in the skid register, while writes of another partition are
+       accepted and answered on AW.
+   * - ``test_ready.test_parked_write_beside_read``
+     - Writes of one partition waiting for a held fill until its table share of 17 is used and one
+       more waits in the skid register with its W beat on the bus. WREADY must stay low for that
+       beat, reads of another partition go through, and the write lands once the fill returns.
+   * - ``test_ready.test_reset_with_parked_requests``
+     - A reset with a read miss and a write miss in the skid registers. Memory sees neither after
+       the reset, and both lines read back as memory holds them.
+   * - ``test_ready.test_requests_on_the_reset_edge``
+     - AR, AW and the W beat of an accepted AW all raised in the cycle reset falls. No ready may be
+       high at that edge, and none of them is acted on after the reset.
+   * - ``test_ready.test_every_port_in_first_cycle_after_walk``
+     - AR, AW with its W beat, and an APB write, all in the first cycle the channels are ready
+       after the init walk, twice
+
 Coverage
 --------
 

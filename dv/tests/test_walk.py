@@ -77,18 +77,18 @@ def recorded_ways(env, scope, part=0, busy_sets=(), awaited=()):
     return recorded
 
 
-async def check_walk(env, run, recorded, budget, held=0):
+async def check_walk(env, run, recorded, budget, label, held=0):
     """Wait for DONE within the budget, then hold MAINT_VISITS to its bound."""
     await wait_done(env, run, budget + held)
     elapsed = run.done_cycle - run.access - held
     log.info(f"{run.name}: DONE after {elapsed} cycles, budget {budget}")
-    env.record(f"{run.name} cycles", elapsed, budget, elapsed <= budget)
+    env.record(f"{label} walk cycles", elapsed, budget, elapsed <= budget)
     if elapsed > budget:
         env.fail(f"{run.name}: DONE after {elapsed} cycles, the budget is {budget}")
     bound = visit_bound(recorded, run.scope)
     visits = await reg_read(env, REG_MAINT_VISITS)
     log.info(f"{run.name}: MAINT_VISITS {visits}, bound {bound}")
-    env.record(f"{run.name} visits", visits, bound, visits <= bound)
+    env.record(f"{label} MAINT_VISITS", visits, bound, visits <= bound)
     if visits > bound:
         env.fail(f"{run.name}: MAINT_VISITS {visits}, the bound is {bound}")
     if visits == 0:
@@ -284,7 +284,7 @@ async def test_mr4_partition_flush_with_contested_entries(dut):
         recorded = recorded_ways(env, SCOPE_PARTITION, part=1)
         run = await start_command(env, OP_FLUSH, SCOPE_PARTITION, part=1)
         budget = cycle_budget(recorded, 0, period + env.mem.write_latency + DRAIN_SLACK, len(dirty))
-        await check_walk(env, run, recorded, budget)
+        await check_walk(env, run, recorded, budget, f"MR-4 burst {burst}")
         await stop_streams(env, streams, tasks)
         gate.stop()
         watch.task.cancel()
@@ -321,7 +321,7 @@ async def test_wk1_flush_of_partition_at_wbb_limit(dut):
     run = await start_command(env, OP_FLUSH, SCOPE_PARTITION, part=1)
     write_backs = len(dirty) + WAYS * len(busy_sets)
     budget = cycle_budget(recorded, 0, env.mem.write_latency + DRAIN_SLACK, write_backs)
-    await check_walk(env, run, recorded, budget)
+    await check_walk(env, run, recorded, budget, "WK-1")
     await stop_streams(env, [stream], [task])
     check_memory(env, run, dirty)
     log.info(f"most writes in flight {watch.most}, of them maintenance {watch.most_maintenance}")
@@ -360,7 +360,7 @@ async def test_wk2_slice_flush_beside_dirty_misses(dut):
     write_backs = len(dirty) + WAYS * len(busy_sets)
     budget = cycle_budget(recorded, env.mem.latency + FILL_SLACK, env.mem.write_latency + DRAIN_SLACK, write_backs,
                           SCOPE_SLICE)
-    await check_walk(env, run, recorded, budget)
+    await check_walk(env, run, recorded, budget, "WK-2")
     running["now"] = False
     progress.cancel()
     await stop_streams(env, [stream], [task])
@@ -423,7 +423,7 @@ async def wk3_case(env, op):
 
     write_backs = len(dirty + elsewhere) if op == OP_FLUSH else 0
     budget = cycle_budget(recorded, env.mem.latency + FILL_SLACK, env.mem.write_latency + DRAIN_SLACK, write_backs)
-    await check_walk(env, run, recorded, budget, held)
+    await check_walk(env, run, recorded, budget, f"WK-3 {run.name}", held)
     await env.quiesce()
     env.sb.use_model = True
     check_memory(env, run, dirty + elsewhere + [failing, newcomer])
