@@ -283,7 +283,9 @@ async def test_mr4_partition_flush_with_contested_entries(dut):
 
         recorded = recorded_ways(env, SCOPE_PARTITION, part=1)
         run = await start_command(env, OP_FLUSH, SCOPE_PARTITION, part=1)
-        budget = cycle_budget(recorded, 0, period + env.mem.write_latency + DRAIN_SLACK, len(dirty))
+        # The gate lets Bs out oldest first, so a write may wait for every entry ahead of it.
+        drain = -(-WBB_ENTRIES // burst) * period + env.mem.write_latency + DRAIN_SLACK
+        budget = cycle_budget(recorded, 0, drain, len(dirty))
         await check_walk(env, run, recorded, budget, f"MR-4 burst {burst}")
         await stop_streams(env, streams, tasks)
         gate.stop()
