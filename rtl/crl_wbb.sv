@@ -159,9 +159,8 @@ module crl_wbb
   logic       [WBB_WALK_MAX-1:0] walk_count_onehot;
   logic                          walk_full;
   logic                          hold_fire;
-  wbb_idx_t                      hold_entry;
-  logic                          hold_candidate      [2];
-  wbb_idx_t                      hold_candidate_entry[2];
+  logic                          hold_own;
+  logic       [ WBB_ENTRIES-1:0] count_freed_r;
 
   // Allocation of the free entry
   logic                          wt_alloc;
@@ -221,7 +220,7 @@ module crl_wbb
         part_count_nxt[p] = part_count_nxt[p] - 1'b1;
       end
       for (int e = 0; e < WBB_ENTRIES; e++) begin
-        if (o_freed[e] && part_r[e] == part_t'(p)) begin
+        if (count_freed_r[e] && part_r[e] == part_t'(p)) begin
           part_count_nxt[p] = part_count_nxt[p] - 1'b1;
         end
       end
@@ -242,7 +241,7 @@ module crl_wbb
         part_full_r[p] <= part_count_nxt[p] >= PART_COUNT_W'(WBB_PART_MAX);
         part_full_after_alloc_r[p] <= part_count_nxt[p] >= PART_COUNT_W'(WBB_PART_MAX - 1);
         count_alloc_r[p] <= (alloc_fire && !(cmd_alloc && i_cmd.held) && alloc_part == part_t'(p)) ||
-            (hold_fire && claim_part_r == part_t'(p));
+            (hold_fire && !hold_own && claim_part_r == part_t'(p));
       end
     end
   end
@@ -257,12 +256,14 @@ module crl_wbb
 
 
   // Walk entries
-  // The walk holds at most WBB_WALK_MAX entries with its write-backs and its held entry. A
-  // claim takes the next entry to free for the walk, but only one of the claim's partition
-  // while that partition is at its cap, and only one of the walk's own while the walk is at
-  // its limit. The held entry counts for the partition from then on, so its write-back does
-  // not count again. We skip a hold in a cycle where a request allocates for the same
-  // partition, because the partition counts take one increment per cycle.
+  // The walk holds at most WBB_WALK_MAX entries, its write-backs and its held entry together. A
+  // claim holds the next entry freed by a write response for the walk, but while the claim's
+  // partition is at its cap only one of that partition's own, and while the walk is at its
+  // limit only one of the walk's own. The held entry counts for the claim's partition from
+  // then on, so its write-back does not count again. An own entry simply keeps its count, and
+  // another partition's entry adds one, which we skip in a cycle where a request allocates for
+  // the claim's partition, because a partition count takes one increment per cycle. Cancels
+  // never free an entry while a claim waits, because they only happen during an invalidate.
   always_comb begin
     walk_nxt = walk_r & ~freed;
     if (cmd_alloc && i_cmd.walk) begin
@@ -281,24 +282,19 @@ module crl_wbb
 
   assign walk_full = walk_count_onehot[WBB_WALK_MAX-1];
 
-  always_comb begin
-    hold_candidate[0] = b_fire;
-    hold_candidate_entry[0] = b_entry;
-    hold_candidate[1] = cmd_cancel;
-    hold_candidate_entry[1] = i_cmd.action_entry;
-    hold_fire = 1'b0;
-    hold_entry = '0;
-    for (int c = 1; c >= 0; c--) begin
-      if (hold_candidate[c] &&
-          (!part_full[claim_part_r] || part_r[hold_candidate_entry[c]] == claim_part_r) &&
-          (!walk_full || walk_r[hold_candidate_entry[c]])) begin
-        hold_fire  = 1'b1;
-        hold_entry = hold_candidate_entry[c];
+  assign hold_own = part_r[b_entry] == claim_part_r;
+  assign hold_fire = claim_r && !held_r && i_walk_busy && b_fire &&
+      (!walk_full || walk_r[b_entry]) && !(cmd_alloc && i_cmd.walk) &&
+      (hold_own || (!part_full[claim_part_r] && !(alloc_fire && alloc_part == claim_part_r)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_freed_r <= '0;
+    end else begin
+      count_freed_r <= freed;
+      if (hold_fire && hold_own) begin
+        count_freed_r[b_entry] <= 1'b0;
       end
-    end
-    if (!claim_r || held_r || !i_walk_busy || (cmd_alloc && i_cmd.walk) ||
-        (alloc_fire && alloc_part == claim_part_r)) begin
-      hold_fire = 1'b0;
     end
   end
 
@@ -326,7 +322,7 @@ module crl_wbb
 
   always_ff @(posedge i_clk) begin
     if (hold_fire) begin
-      held_entry_r <= hold_entry;
+      held_entry_r <= b_entry;
       held_part_r  <= claim_part_r;
     end
     if (i_walk_claim.claim) begin
