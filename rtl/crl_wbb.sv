@@ -150,6 +150,7 @@ module crl_wbb
   logic       [ WBB_ENTRIES-1:0] walk_r;
   logic       [ WBB_ENTRIES-1:0] walk_nxt;
   logic                          held_r;
+  logic       [ WBB_ENTRIES-1:0] held_mask_r;
   wbb_idx_t                      held_entry_r;
   part_t                         held_part_r;
   logic                          claim_r;
@@ -179,12 +180,13 @@ module crl_wbb
   logic [ WBB_ENTRIES-1:0] free_mask;
   logic [PART_COUNT_W-1:0] part_count[PARTS];
 
-  // An entry freed while its read hit waits for the RAM port is not handed out before the read
+  // An entry freed while its read hit waits for the RAM port is not handed out before the read.
+  // The walk's held entry is kept one-hot as well, because this mask feeds T3.
   always_comb begin
     free_mask = '0;
     for (int e = 0; e < WBB_ENTRIES; e++) begin
       free_mask[e] = state_r[e] == WBB_FREE && !(read_cmd_r && read_entry_r == wbb_idx_t'(e)) &&
-          !(held_r && held_entry_r == wbb_idx_t'(e));
+          !held_mask_r[e];
     end
   end
 
@@ -302,6 +304,7 @@ module crl_wbb
     if (!i_rst_n) begin
       walk_r    <= '0;
       held_r    <= 1'b0;
+      held_mask_r <= '0;
       claim_r   <= 1'b0;
       release_r <= 1'b0;
     end else begin
@@ -309,8 +312,10 @@ module crl_wbb
       release_r <= held_r && (i_walk_claim.give_back || !i_walk_busy);
       if (hold_fire) begin
         held_r <= 1'b1;
+        held_mask_r <= WBB_ENTRIES'(1) << b_entry;
       end else if (i_walk_claim.give_back || !i_walk_busy || (cmd_alloc && i_cmd.held)) begin
         held_r <= 1'b0;
+        held_mask_r <= '0;
       end
       if (i_walk_claim.claim && i_walk_busy) begin
         claim_r <= 1'b1;
@@ -816,6 +821,10 @@ module crl_wbb
   a_held_not_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       held_r && alloc_fire && !(cmd_alloc && i_cmd.held) |-> alloc_entry != held_entry_r);
+
+  a_held_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_mask_r == (held_r ? WBB_ENTRIES'(1) << held_entry_r : '0));
 
   a_walk_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
