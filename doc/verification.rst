@@ -564,7 +564,9 @@ take their expected values from the maintenance part of the reference model
 (``dv/model/crl_maint_model.py``). The model holds MAINT_CMD, MAINT_TARGET and MAINT_STATUS with
 their access rules, refuses a start while its init walk flag is set or a command is busy, and
 applies a command's walk to its tags when the command starts. It stays busy until the test has seen
-DONE on the slice.
+DONE on the slice. MAINT_VISITS reads zero in the model until the first start and has no model value
+after it, because the number of visits depends on timing. A test that reads it checks it against
+the bound given under Maintenance operations in the interface specification.
 
 With traffic stopped the model knows every line, so a test checks the exact lines and data written
 back, the partition counters, and, through serial reads afterwards, which lines hit and which go to
@@ -612,6 +614,9 @@ touched must then be gone from the cache (or kept, for a clean), and lines out o
        the new one
    * - ``test_r4_busy_set_does_not_hold_walk``
      - A command completes in bounded time under a stream of misses to one set
+   * - ``test_mr3_refilled_way_during_partition_flush``
+     - A partition flush completes, with every dirty line written back, while the partition streams
+       misses into the one way its WAY_MASK allows in one set, each sent right after the last fill
    * - ``test_pending_fills_in_scope``
      - Lines whose fills are held when a flush or invalidate starts are handled once the fills land,
        and the command is not done before
