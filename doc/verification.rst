@@ -374,9 +374,11 @@ number of ways that hold or await a line in scope at the start. We take R from t
 all 16 ways in a set whose lines race the walk. The time from the MAINT_CMD access to DONE is held
 to a cycle budget made from the same bound. No walk rate is specified, so the budget allows 8
 cycles for each op of the bound, the memory latency for each recorded way, and one write-back drain
-(the B delay the test configures) for each write-back and one more for completion. After the walk
-the memory image of every line that only the walk touched is compared with the model, and every
-line is read back through the scoreboard.
+(the longest B delay the test's memory can give) for each write-back and one more for completion.
+After the walk the memory image of every line that only the walk touched is compared with the
+model, and every line is read back through the scoreboard. Both figures of every case are listed
+with their limits in the measurements of ``make test``. The walk ends well inside the budget in
+every case, so the budget only catches a walk that is held far beyond its bound.
 
 .. list-table::
    :header-rows: 1
@@ -395,15 +397,15 @@ line is read back through the scoreboard.
      - A slice flush of 288 dirty lines beside another partition's read and write misses, whose
        requests must be accepted and answered in every window of the walk. Only the walk writes the
        dirty lines back, so their writes in flight must never exceed four. The walk's write-backs of
-       the other partition's lines cannot be told apart from its evictions at the ports, and the
-       RTL assertions cover those.
+       the other partition's lines cannot be told apart from its evictions at the ports, so this
+       check does not count them.
    * - ``test_walk.test_wk3_partition_flush_with_error_fill``,
        ``test_walk.test_wk3_partition_invalidate_with_error_fill``
      - A recorded way whose fill is held at the start and then fails, then a write that may only
        take that way. The write arrived after the visit, so it must stay in the cache, dirty.
 
-Every test also watches, at each edge, each partition's writes in flight (at most 12) and the
-upstream readies.
+MR-4, WK-1 and WK-2 also count each partition's writes in flight at every edge (at most 12), and
+every test watches the upstream readies as ``test_ready`` does.
 
 ``test_ready`` covers the registered readies and the skid registers. A monitor fails when ARREADY,
 AWREADY or WREADY is high at an edge where reset is low or inside the init walk.
@@ -431,6 +433,12 @@ AWREADY or WREADY is high at an edge where reset is low or inside the init walk.
    * - ``test_ready.test_every_port_in_first_cycle_after_walk``
      - AR, AW with its W beat, and an APB write, all in the first cycle the channels are ready
        after the init walk, twice
+
+Both modules run on the default, lean and small builds. We also ran them against the RTL as it was
+before the walk record and the skid registers. Against the walk without its record and WBB claim
+(small build), MR-4 and WK-2 fail on the four-entry check, and WK-1 and WK-3 fail on the read of
+MAINT_VISITS, which was not mapped. Against the ingress without skid registers (all three builds),
+the two parked-request tests fail because the channel took no request beyond the partition's share.
 
 Coverage
 --------

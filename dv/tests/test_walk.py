@@ -348,7 +348,7 @@ async def test_wk2_slice_flush_beside_dirty_misses(dut):
 
     # Partition 2 reads and writes new lines throughout. Only the walk writes partition 1's lines
     # back, so their writes in flight count entries that the walk holds. The walk's write-backs of
-    # partition 2's lines are not told apart from evictions, and the RTL assertions cover those.
+    # partition 2's lines look like evictions at the ports, so the four-entry check leaves them out.
     stream = Stream(env, 2, busy_sets, 0x40000, 12, read_share=0.5)
     watch = WbbWatch(env, lambda line: 1 if line in placed.owner else 2, dirty)
     task = cocotb.start_soon(stream.run())
