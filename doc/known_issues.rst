@@ -79,6 +79,13 @@ Verification gaps
   upstream AR to the downstream AR, an upper bound on the specified wait.
 - The maintenance walk has no specified rate, so its tests only bound completion generously
   (16 cycles a set plus a margin).
+- The walk tests (``test_walk``) hold MAINT_VISITS to its specified bound exactly, but their time
+  budget allows 8 cycles for each op of that bound, about twice the rate we see, so the budget
+  only catches a walk held far beyond its bound.
+- At the ports a maintenance write-back looks like an eviction, so the four-entry limit of the walk
+  is checked only on lines that no request evicts (WK-2 and MR-4). Against the walk without its
+  WBB claim, MR-4 failed on that limit but its walk still finished within the budget, so no test
+  shows requests taking every freed entry from the walk.
 - ``make ci`` took 43 minutes in ``.ci/run`` on a clean clone, above the half hour it aims at. The
   Verilator coverage run (16 minutes), the top-level suite (10 minutes) and the mutants (7
   minutes) take most of it.
