@@ -80,8 +80,8 @@ Verification gaps
 - The maintenance walk has no specified rate, so its tests only bound completion generously
   (16 cycles a set plus a margin).
 - The walk tests (``test_walk``) hold MAINT_VISITS to its specified bound exactly, but their time
-  budget allows 8 cycles for each op of that bound, about twice the rate we see, so the budget
-  only catches a walk held far beyond its bound.
+  budget allows 8 cycles for each op of that bound, and every walk ends well inside it (see the
+  measurements of ``make test``), so the budget only catches a walk held far beyond its bound.
 - At the ports a maintenance write-back looks like an eviction, so the four-entry limit of the walk
   is checked only on lines that no request evicts (WK-2 and MR-4). Against the walk without its
   WBB claim, MR-4 failed on that limit but its walk still finished within the budget, so no test
