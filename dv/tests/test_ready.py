@@ -181,13 +181,15 @@ async def test_parked_write_beside_read(dut):
     own = user_bits(part=1, core=1)
     other = user_bits(part=2, core=2)
     held = env.build.line_of(70, 0x50)
-    env.preload(held, random_line_data(env.rng))
+    late = env.build.line_of(71, 0x50)
+    for line in (held, late):
+        env.preload(line, random_line_data(env.rng))
     hits = [env.build.line_of(80 + index, 0x51) for index in range(4)]
     await install(env, hits, other)
 
     # Write parked with its W beat already on the bus
     beats = WBeats(env)
-    miss, writes, accepted = await park_write(env, held, own)
+    miss, writes, accepted = await park_write(env, held, own, parked_line=late)
     parked = writes[accepted - 1]
 
     # WREADY stays low for the beat of an AW in the skid register.
@@ -196,6 +198,13 @@ async def test_parked_write_beside_read(dut):
     reads = [env.up.read(line, ident=3, user=other) for line in hits]
     for read in reads:
         await env.wait_request(read, limit=500)
+
+    # A read of the parked write's line enters the table first and sees the line without it.
+    before = env.up.read(late, ident=5, user=other)
+    await env.wait_request(before, limit=500)
+    if before.rdata != env.mem.data(late):
+        env.fail(f"read of {late:#x} accepted while its write waits in the skid register returned other data "
+                 f"than the line held before the write")
     if env.dut.s_axi_awready.value != 0:
         env.fail("AWREADY rose while the parked write still waits for its partition's table share")
     if beats.taken != accepted - 1:
@@ -211,8 +220,9 @@ async def test_parked_write_beside_read(dut):
     if parked.resp != OKAY:
         env.fail(f"{parked.describe()}: parked write answered {parked.resp}")
 
-    # The parked write landed on top of the others
+    # The parked write landed, after the read
     env.up.read(held, ident=4, user=own)
+    env.up.read(late, ident=5, user=own)
     for index, line in enumerate(hits):
         env.up.read(line, ident=index, user=own)
     await env.drain()
