@@ -265,7 +265,7 @@ module crl_wbb
   // then on, so its write-back does not count again. An own entry simply keeps its count, and
   // another partition's entry adds one, which we skip in a cycle where a request allocates for
   // the claim's partition, because a partition count takes one increment per cycle. Cancels
-  // never free an entry while a claim waits, because they only happen during an invalidate.
+  // never free an entry while a claim waits, because no cancel happens during a clean or flush.
   always_comb begin
     walk_nxt = walk_r & ~freed;
     if (cmd_alloc && i_cmd.walk) begin
