@@ -10,7 +10,8 @@ from cocotbext.axi.axi_channels import AxiBTransaction
 
 from crl_env import (FULL_STRB, LINE_BYTES, OKAY, PERIOD_NS, SLVERR, WBB_ENTRIES, first_difference,
                      random_line_data, user_bits)
-from crl_maint_model import (Command, OP_FLUSH, OP_INVALIDATE, REG_MAINT_STATUS, SCOPE_PARTITION, SCOPE_SLICE, STATUS_BUSY)
+from crl_maint_model import (OP_FLUSH, OP_INVALIDATE, REG_MAINT_CMD, REG_MAINT_STATUS, SCOPE_PARTITION,
+                             SCOPE_SLICE, STATUS_BUSY, STATUS_REFUSED, Command, command_value)
 from crl_serial import check_counters, serial_op
 from test_maint import (PART_CONFIG, PART_STRIDE, Placed, expect_reg, fill_serial, fresh_lines, maint_env,
                         read_all, read_all_racing, reg_read, reg_write, spread, spread_sets, start_command,
@@ -425,7 +426,15 @@ async def wk3_case(env, op):
 
     write_backs = len(dirty + elsewhere) if op == OP_FLUSH else 0
     budget = cycle_budget(recorded, env.mem.latency + FILL_SLACK, env.mem.write_latency + DRAIN_SLACK, write_backs)
-    await check_walk(env, run, recorded, budget, f"WK-3 {run.name}", held)
+    visits = await check_walk(env, run, recorded, budget, f"WK-3 {run.name}", held)
+
+    # A refused start leaves the count alone.
+    await reg_write(env, REG_MAINT_CMD, command_value(op, 3))
+    await expect_reg(env, REG_MAINT_STATUS, "after a refused start: ")
+    seen = await reg_read(env, REG_MAINT_VISITS)
+    if seen != visits:
+        env.fail(f"MAINT_VISITS went from {visits} to {seen} on a refused start")
+    await reg_write(env, REG_MAINT_STATUS, STATUS_REFUSED)
     await env.quiesce()
     env.sb.use_model = True
     check_memory(env, run, dirty + elsewhere + [failing, newcomer])
