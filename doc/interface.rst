@@ -793,14 +793,15 @@ Traffic goes on during the operation.
 
 The walk finishes in bounded time whatever the traffic. For a set, let R be the number of ways
 recorded at its first visit (at most 16). The engine sends at most 1 + 2R ops that reach a decision
-for the set in a line or partition command, and at most 1 + 3R in a whole-slice command. In the
-whole slice a recorded line of one partition can turn dirty after a refusal for another partition,
-so a set may see one more refused pass per recorded way. Any op that does not reach a decision
-(replayed by the op directly ahead, or refused a bank queue slot) is followed by one that does,
-because that op goes round alone. MAINT_VISITS is therefore at most the sum over the walked sets of
-2(1 + 2R), or 2(1 + 3R) for a whole-slice command. For example, a partition flush of a 256-set slice
-in which one set holds four lines of the partition and every other set holds none reads at most
-255 x 2 + 2(1 + 8) = 528.
+for the set in a line or partition command, and at most 2 + 3R in a whole-slice command. In a line
+or partition command every pass refused a WBB entry is followed by one that takes the held entry.
+In the whole slice the next pass may pick a line of another partition instead, when that line has
+turned dirty or the refused line has been replaced, so a set may see one more refused pass per
+recorded way. Any op that does not reach a decision (replayed by the op directly ahead, or refused
+a bank queue slot) is followed by one that does, because that op goes round alone. MAINT_VISITS is
+therefore at most the sum over the walked sets of 2(1 + 2R), or of 2(2 + 3R) for a whole-slice
+command. For example, a partition flush of a 256-set slice in which one set holds four lines of the
+partition and every other set holds none reads at most 255 x 2 + 2(1 + 8) = 528.
 
 Between two visits of a set the walk waits only for these:
 

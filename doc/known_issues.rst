@@ -95,8 +95,9 @@ Design weaknesses
 - A claim whose refused line leaves the record before the entry is held still takes the next
   entry to free, and the walk keeps that entry idle until its next decided op or the end of the
   command. Requests then have one entry fewer for that time. No test measures it.
-- The bound on a whole-slice walk is 1 + 3R decided visits per set, not 1 + 2R, because a recorded
-  line of another partition can turn dirty between a refused pass and the next one.
+- The bound on a whole-slice walk is 2 + 3R decided visits per set, not 1 + 2R, because a recorded
+  line of another partition can turn dirty between a refused pass and the next one, and the held
+  entry serves only its own partition. The figure comes from reasoning, and no test reaches it.
 - ARREADY and AWREADY depend combinationally on the partition field of the request on offer,
   because both channels share one acceptance slot and the table share rule depends on the
   partition.

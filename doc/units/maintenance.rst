@@ -137,6 +137,6 @@ The testbench in ``dv/unit/maint`` runs the register file and the engine togethe
    * - ``completion``
      - Completion waits for a held write-back, a DONE clear in the cycle DONE is set leaves it set, and DONE drives the interrupt
    * - ``random_walks``
-     - Partition and whole-slice commands of every kind under traffic, fills, replays, write gating and WBB traffic visit every set in order with the expected record, never send a set again before its recorded fills have freed or its claim is held, stay within 1 + 3R decided visits per set, and handle every line noted at a first visit that traffic did not replace. MAINT_VISITS equals the grants counted by the testbench after every command.
+     - Partition and whole-slice commands of every kind under traffic, fills, replays, write gating and WBB traffic visit every set in order with the expected record, never send a set again before its recorded fills have freed or its claim is held, stay within 1 + 2R decided visits per set (the stand-in WBB serves a claim for any partition), and handle every line noted at a first visit that traffic did not replace. MAINT_VISITS equals the grants counted by the testbench after every command.
    * - ``busy_and_reset``
      - A start while busy is refused and changes nothing, a reset in the middle of a walk leaves the engine idle with BUSY and DONE clear, and the next command runs normally

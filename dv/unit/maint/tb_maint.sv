@@ -781,7 +781,7 @@ module tb_maint;
       wanted = cmd_scope != SCOPE_LINE || s == cmd_set;
       if (wanted && m_visits[s] == 0) error($sformatf("set %0d not visited", s));
       if (!wanted && m_visits[s] != 0) error($sformatf("set %0d visited", s));
-      if (m_decided[s] > 1 + 3 * m_recorded[s]) begin
+      if (m_decided[s] > 1 + 2 * m_recorded[s]) begin
         error($sformatf("set %0d decided %0d times with %0d ways recorded", s, m_decided[s],
                         m_recorded[s]));
       end
