@@ -369,7 +369,7 @@ Maintenance walk and upstream ready tests
 
 ``test_walk`` puts the maintenance walk under contention for WBB entries and fill slots and
 checks that it ends within its bound. Every test reads MAINT_VISITS after DONE and holds it to
-the sum over the walked sets of 2(1 + 2R), or 2(1 + 3R) for a whole-slice command, where R is the
+the sum over the walked sets of 2(1 + 2R), or 2(2 + 3R) for a whole-slice command, where R is the
 number of ways that hold or await a line in scope at the start. We take R from the model, and count
 all 16 ways in a set whose lines race the walk. The time from the MAINT_CMD access to DONE is held
 to a cycle budget made from the same bound. No walk rate is specified, so the budget allows 8

@@ -39,11 +39,12 @@ def visit_bound(recorded, scope=SCOPE_PARTITION):
     """Largest MAINT_VISITS for one command.
 
     recorded holds, for every set the command walks, the number of ways R recorded at its first
-    visit. A set takes at most 1 + 2R decided ops, or 1 + 3R in a whole-slice command, and each
+    visit. A set takes at most 1 + 2R decided ops, or 2 + 3R in a whole-slice command, and each
     may be preceded by one that is not decided.
     """
-    per_way = 3 if scope == SCOPE_SLICE else 2
-    return sum(2 * (1 + per_way * ways) for ways in recorded)
+    if scope == SCOPE_SLICE:
+        return sum(2 * (2 + 3 * ways) for ways in recorded)
+    return sum(2 * (1 + 2 * ways) for ways in recorded)
 
 
 def cycle_budget(recorded, fill_wait, drain_wait, write_backs, scope=SCOPE_PARTITION):
