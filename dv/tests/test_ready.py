@@ -1,4 +1,5 @@
-# Registered upstream readies, the skid registers behind them, and reset at the port
+# Registered upstream readies, the skid registers behind them, reset at the port and maintenance
+# around a parked write
 
 import logging
 
@@ -6,8 +7,12 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.axi.axi_channels import AxiAWTransaction, AxiWTransaction
 
-from crl_env import FULL_STRB, OKAY, Env, Request, random_line_data, to_int, user_bits
-from test_maint import ApbPort
+from crl_env import FULL_STRB, LINE_BYTES, OKAY, Env, Request, first_difference, random_line_data, to_int, user_bits
+from crl_maint_model import (OP_CLEAN, OP_FLUSH, REG_MAINT_CMD, REG_MAINT_STATUS, REG_MAINT_TARGET, SCOPE_LINE,
+                             SCOPE_PARTITION, SCOPE_SLICE, STATUS_BUSY, STATUS_DONE, command_value, target_value)
+from crl_serial import serial_op
+from test_maint import (PART_CONFIG, PART_STRIDE, PARTIAL, ApbPort, Run, maint_env, reg_read, reg_write,
+                        start_command, wait_done, walk_limit)
 from test_reset import drive_address
 
 log = logging.getLogger("cocotb.ready")
@@ -425,4 +430,260 @@ async def test_every_port_in_first_cycle_after_walk(dut):
         for index, line in enumerate(lines):
             env.up.read(line, ident=index, user=user)
         await env.drain()
+    env.finish()
+
+
+# Maintenance commands around a write in the AW skid register
+REG_MSHR_RESERVE = 0x0C
+HELD_CYCLES = 400
+LATE_BEAT = 150
+
+
+async def start_maint(dut):
+    env = maint_env(dut)
+    # The model keeps the data view only, because the reads that fill the table race the walk.
+    env.model.maint.exact = False
+    ReadyWatch(env)
+    await env.start()
+    return env
+
+
+class Crowd:
+    """Partition 1's table share taken by reads waiting for an MSHR behind one held fill.
+
+    Partition 2 reserves every MSHR but one, so partition 1 may take an MSHR only while all are
+    free, and nothing of partition 1 moves until the held fill is released.
+    """
+
+    def __init__(self, env, first_set):
+        self.env = env
+        self.user = user_bits(part=1, core=1)
+        sets = env.build.sets
+        self.held = env.build.line_of(sets - 3, 0x900 + first_set)
+        self.waiting = [env.build.line_of(sets - 40 + index, 0x900 + first_set) for index in range(TABLE_SHARE)]
+        for line in [self.held] + self.waiting:
+            env.preload(line, random_line_data(env.rng))
+        self.reads = []
+
+    async def fill(self):
+        env = self.env
+        await reg_write(env, PART_CONFIG + PART_STRIDE * 2 + REG_MSHR_RESERVE, env.build.mshrs - 1)
+        env.mem.hold(self.held)
+        self.reads.append(env.up.read(self.held, ident=1, user=self.user))
+        await env.wait_memory_read(self.held)
+        for index, line in enumerate(self.waiting):
+            self.reads.append(env.up.read(line, ident=index % 8, user=self.user))
+        await wait_until(env, lambda: all(read.enter_cycle is not None for read in self.reads), 500,
+                         f"entry of {len(self.reads)} reads of partition 1")
+        await ClockCycles(env.clock, 20)
+        if any(read.done.is_set() for read in self.reads[1:]):
+            env.fail("a read behind the held fill was answered, so partition 1 could take a second MSHR")
+
+    async def release(self):
+        self.env.mem.release(self.held)
+        for read in self.reads:
+            await self.env.wait_request(read, limit=5000)
+        await reg_write(self.env, PART_CONFIG + PART_STRIDE * 2 + REG_MSHR_RESERVE, 0)
+
+
+async def install_dirty(env, set_index, tag, user):
+    line = env.build.line_of(set_index, tag)
+    env.preload(line, random_line_data(env.rng))
+    await serial_op(env, "write", line, random_line_data(env.rng), FULL_STRB, user=user)
+    env.sb.use_model = True
+    return line, env.model.line_state(line)["way"]
+
+
+def new_data(env, old, strb):
+    while True:
+        data = random_line_data(env.rng)
+        merged = bytes(data[i] if strb >> i & 1 else old[i] for i in range(LINE_BYTES))
+        if merged != old:
+            return data, merged
+
+
+def send_address(env, line, data, strb, user, ident):
+    """AW only, so the beat can follow later."""
+    request = Request("write", line, ident, user, 0, data, strb)
+    env.up.sent_writes.append(request)
+    env.up.aw.send_nowait(AxiAWTransaction(awid=ident, awaddr=line, awlen=0, awsize=6, awburst=1, awcache=3,
+                                           awuser=user))
+    return request
+
+
+def send_beat(env, request):
+    env.up.w.send_nowait(AxiWTransaction(wdata=to_int(request.data), wstrb=request.strb, wlast=1))
+
+
+async def command_with_handshake(env, op, scope, set_index, way, line, data, strb, user):
+    """AW of the write handshakes at the edge that closes the MAINT_CMD setup phase."""
+    await reg_write(env, REG_MAINT_TARGET, target_value(set_index, way, 1))
+    writes = len(env.mem.write_log)
+    reads = len(env.mem.read_log)
+    await FallingEdge(env.clock)
+    if env.dut.s_axi_awready.value != 1:
+        env.fail("AWREADY low before the write, the handshake cannot be placed")
+    request = Request("write", line, 0x11, user, 0, data, strb)
+    env.up.sent_writes.append(request)
+    drive_address(env, "aw", line, 0x11, user)
+    hold = cocotb.start_soon(hold_valid(env, request, "aw", 4))
+    _, error, access = await ApbPort(env).transfer(REG_MAINT_CMD, command_value(op, scope), setup_now=True)
+    await hold
+    if error:
+        env.fail("MAINT_CMD write answered PSLVERR")
+    outcome = env.model.write_reg(REG_MAINT_CMD, command_value(op, scope))
+    if outcome is None:
+        env.fail("model refused the command")
+    if request.accept_cycle != access - 1:
+        env.fail(f"AW accepted in cycle {request.accept_cycle}, the MAINT_CMD setup phase closes in {access - 1}")
+    return request, Run(op, scope, access, outcome, writes, reads)
+
+
+async def check_held_busy(env, run, write):
+    """The command may not complete while a write accepted before it cannot enter the table."""
+    end = env.cycle + HELD_CYCLES
+    while env.cycle < end:
+        status = await reg_read(env, REG_MAINT_STATUS)
+        if status & STATUS_DONE and write.enter_cycle is None:
+            env.soft_fail(f"{run.name}: DONE while {write.describe()}, accepted before the command, still "
+                          f"waits in the AW skid register")
+            return
+        if not status & STATUS_BUSY and not status & STATUS_DONE:
+            env.fail(f"{run.name}: MAINT_STATUS {status:#x} while the command waits for a write")
+
+
+def check_line_memory(env, run, line, allowed, what):
+    seen = env.mem.data(line)
+    if seen not in allowed:
+        nearest = min(allowed, key=lambda value: sum(a != b for a, b in zip(value, seen)))
+        env.fail(f"{run.name}: memory of {line:#x} {what}, {first_difference(nearest, seen)}")
+    if line in env.mem.writes_in_flight.values():
+        env.fail(f"{run.name}: DONE while the write-back of {line:#x} waits for its B")
+
+
+async def read_back(env, run, line, user):
+    """Read the line once nothing races, and return whether memory was read for it."""
+    reads = len(env.mem.read_log)
+    await env.wait_request(env.up.read(line, ident=6, user=user))
+    await env.quiesce()
+    return any(entry[1] == line for entry in env.mem.read_log[reads:])
+
+
+PARKED_CASES = (
+    # op, scope, beat after the command, handshake in the MAINT_CMD setup phase
+    (OP_FLUSH, SCOPE_LINE, False, False),
+    (OP_FLUSH, SCOPE_PARTITION, True, False),
+    (OP_FLUSH, SCOPE_SLICE, False, True),
+    (OP_CLEAN, SCOPE_LINE, True, True),
+    (OP_CLEAN, SCOPE_PARTITION, False, False),
+    (OP_CLEAN, SCOPE_SLICE, True, False),
+)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="ms")
+async def test_maint_waits_for_parked_write(dut):
+    env = await start_maint(dut)
+    user = user_bits(part=1, core=1)
+    for index, (op, scope, late_beat, tight) in enumerate(PARKED_CASES):
+        if index:
+            await env.reset()
+        set_index = 2 + index
+        line, way = await install_dirty(env, set_index, 0x700 + index, user)
+        strb = FULL_STRB if index % 2 else PARTIAL
+        data, merged = new_data(env, env.model.image(line), strb)
+        crowd = Crowd(env, set_index)
+        await crowd.fill()
+
+        # Write parked before the command, its beat on the bus or still to come
+        if tight:
+            write, run = await command_with_handshake(env, op, scope, set_index, way, line, data, strb, user)
+            if not late_beat:
+                send_beat(env, write)
+        else:
+            if late_beat:
+                write = send_address(env, line, data, strb, user, 0x11)
+            else:
+                write = env.up.write(line, data, strb, ident=0x11, user=user)
+            await wait_until(env, lambda: write.accept_cycle is not None, 200, "AW handshake of the write")
+            await ClockCycles(env.clock, 20)
+            run = await start_command(env, op, scope, set_index=set_index, way=way, part=1)
+        log.info(f"{run.name}: write of {line:#x} accepted in {write.accept_cycle}, MAINT_CMD access in {run.access}")
+        await ClockCycles(env.clock, 4)
+        await FallingEdge(env.clock)
+        if env.parked["aw"] is not write or env.dut.s_axi_awready.value != 0:
+            env.fail(f"{write.describe()} is not waiting in the AW skid register when the command is written")
+
+        # Partition 1 moves again
+        await check_held_busy(env, run, write)
+        await crowd.release()
+        if late_beat:
+            await wait_until(env, lambda: write.enter_cycle is not None, 2000, "entry of the parked write")
+            await ClockCycles(env.clock, LATE_BEAT)
+            send_beat(env, write)
+        await env.wait_request(write, limit=3000)
+
+        # Memory at DONE
+        await wait_done(env, run, walk_limit(env, 1), lambda: check_line_memory(
+            env, run, line, {merged}, "lacks the write accepted before the command"))
+        await env.quiesce()
+        if env.model.image(line) != merged:
+            env.fail(f"model image of {line:#x} is not the merged write")
+        check_line_memory(env, run, line, {merged}, "lacks the write accepted before the command")
+        fetched = await read_back(env, run, line, user)
+        if fetched != (op == OP_FLUSH):
+            env.fail(f"{run.name}: the read of {line:#x} after DONE {'missed' if fetched else 'hit'}")
+    env.finish()
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="ms")
+async def test_parked_write_after_maint_start(dut):
+    env = await start_maint(dut)
+    user = user_bits(part=1, core=1)
+    for index, (op, scope) in enumerate(((OP_FLUSH, SCOPE_LINE), (OP_CLEAN, SCOPE_PARTITION),
+                                         (OP_FLUSH, SCOPE_PARTITION), (OP_CLEAN, SCOPE_LINE))):
+        if index:
+            await env.reset()
+        set_index = 2 + index
+        line, way = await install_dirty(env, set_index, 0x780 + index, user)
+        old = env.model.image(line)
+        strb = PARTIAL if index % 2 else FULL_STRB
+        data, merged = new_data(env, old, strb)
+        crowd = Crowd(env, set_index)
+        await crowd.fill()
+
+        # Write accepted after the access phase, then parked
+        run = await start_command(env, op, scope, set_index=set_index, way=way, part=1)
+        write = env.up.write(line, data, strb, ident=0x12, user=user)
+        await wait_until(env, lambda: write.accept_cycle is not None, 20, "AW handshake of the write")
+        if write.accept_cycle <= run.access:
+            env.fail(f"write accepted in cycle {write.accept_cycle}, not after the MAINT_CMD access {run.access}")
+        await ClockCycles(env.clock, 4)
+        await FallingEdge(env.clock)
+        if env.parked["aw"] is not write:
+            env.fail(f"{write.describe()} entered the table at once, the case needs it in the skid register")
+
+        # A line command has nothing to wait for, so it completes while the write stays parked.
+        if scope == SCOPE_LINE:
+            await wait_done(env, run, walk_limit(env, 1), lambda: check_line_memory(
+                env, run, line, {old}, "is not the value the line had at the command"))
+            if write.enter_cycle is not None:
+                env.fail(f"{write.describe()} entered the table while its partition's reads wait for the held fill")
+            await crowd.release()
+        else:
+            await ClockCycles(env.clock, HELD_CYCLES)
+            await crowd.release()
+            await wait_done(env, run, walk_limit(env, 1), lambda: check_line_memory(
+                env, run, line, {old, merged}, "is neither the value at the command nor the later write"))
+        await env.wait_request(write)
+        await env.quiesce()
+        written = env.mem.data(line) == merged
+        log.info(f"{run.name}: write accepted after the command ordered {'before' if written else 'after'} the visit")
+
+        # Either order keeps the write
+        fetched = await read_back(env, run, line, user)
+        if op == OP_FLUSH and fetched != written:
+            env.fail(f"{run.name}: memory {'holds' if written else 'lacks'} the later write, but the read of "
+                     f"{line:#x} {'missed' if fetched else 'hit'}")
+        if op == OP_CLEAN and fetched:
+            env.fail(f"{run.name}: the read of {line:#x} missed after a clean")
     env.finish()
