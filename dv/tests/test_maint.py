@@ -1311,3 +1311,56 @@ async def test_mr3_refilled_way_during_partition_flush(dut):
                 env.fail(f"{run.name}: memory of {line:#x} differs from the model")
         dirty = []
     env.finish()
+
+
+# WBB entries of the walk
+REG_MAINT_VISITS = 0x10C
+WALK_WBB_LIMIT = 4
+
+
+async def writes_in_flight_peak(env, peak, stop):
+    """Largest number of downstream writes waiting for their B, sampled every cycle."""
+    while not stop["now"]:
+        await RisingEdge(env.clock)
+        peak["writes"] = max(peak["writes"], len(env.mem.writes_in_flight))
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_walk_holds_four_wbb_entries(dut):
+    env = maint_env(dut)
+    await env.start()
+    rng = random.Random(env.build.seed * 41)
+
+    # Six dirty lines of partition 1 in each of six sets, written back against slow B responses
+    placed = Placed(env)
+    sets = spread_sets(env, 6)
+    per_set = 6
+    spread(env, placed, [1], sets, per_set, rng, kinds=("write",))
+    await placed.install()
+    env.mem.write_latency = 300
+
+    # Only the walk writes back while the slice is quiet, so every write in flight is one of its
+    # entries
+    peak = {"writes": 0}
+    stop = {"now": False}
+    watcher = cocotb.start_soon(writes_in_flight_peak(env, peak, stop))
+    run = await run_idle(env, OP_FLUSH, SCOPE_PARTITION, part=1)
+    stop["now"] = True
+    await watcher
+    if len(run.outcome.mem_writes) != per_set * len(sets):
+        env.fail(f"model writes back {len(run.outcome.mem_writes)} lines, the case needs {per_set * len(sets)}")
+    if peak["writes"] > WALK_WBB_LIMIT:
+        env.fail(f"{run.name}: {peak['writes']} write-backs waited for their B at once, "
+                 f"the walk may hold {WALK_WBB_LIMIT} WBB entries")
+    if peak["writes"] < WALK_WBB_LIMIT:
+        env.fail(f"{run.name}: at most {peak['writes']} write-backs in flight, the case needs the walk at its limit")
+
+    # One write-back a pass, and at most 1 + 2R decided visits a set, each possibly replayed once
+    visits = await reg_read(env, REG_MAINT_VISITS)
+    least = env.build.sets + (per_set - 1) * len(sets)
+    most = 2 * (env.build.sets - len(sets)) + 2 * (1 + 2 * per_set) * len(sets)
+    env.record("maintenance ops of a six-set partition flush", visits, f"{least} to {most}", least <= visits <= most)
+    if not least <= visits <= most:
+        env.fail(f"{run.name}: MAINT_VISITS {visits}, the walk needs {least} and may send {most}")
+    await read_all(env, [line for line, _, _ in placed.lines])
+    env.finish()
