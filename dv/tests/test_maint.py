@@ -1364,3 +1364,52 @@ async def test_walk_holds_four_wbb_entries(dut):
         env.fail(f"{run.name}: MAINT_VISITS {visits}, the walk needs {least} and may send {most}")
     await read_all(env, [line for line, _, _ in placed.lines])
     env.finish()
+
+
+async def dirty_eviction_stream(env, set_index, first_tag, user, stop, depth=8):
+    """Full-line write misses to new lines of one set, depth at a time, each evicting a dirty line."""
+    sent = 0
+    waiting = []
+    while not stop["now"]:
+        line = fresh_lines(env, set_index, 1, first_tag + sent)[0]
+        waiting.append(env.up.write(line, random_line_data(env.rng), FULL_STRB, ident=sent % 4, user=user))
+        sent += 1
+        if len(waiting) >= depth:
+            await env.wait_request(waiting.pop(0), limit=20000)
+    for request in waiting:
+        await env.wait_request(request, limit=20000)
+    return sent
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_flush_partition_at_its_wbb_cap(dut):
+    env = maint_env(dut)
+    await env.start()
+    user = user_bits(part=1, core=1)
+    stream_set = env.build.sets // 2
+
+    # Partition 1 fills one set with dirty lines and keeps evicting them against slow B responses,
+    # so it sits at its 12 WBB entries while its own flush runs
+    dirty = await fill_serial(env, 1, 6, user, 0x3000)
+    dirty += await fill_serial(env, stream_set, 16, user, 0x3100)
+    env.mem.write_latency = 400
+    env.sb.use_model = True
+    peak = {"writes": 0}
+    stop = {"now": False}
+    watcher = cocotb.start_soon(writes_in_flight_peak(env, peak, stop))
+    stream = cocotb.start_soon(dirty_eviction_stream(env, stream_set, 0x10000, user, stop))
+    await ClockCycles(env.clock, 300)
+    run = await start_command(env, OP_FLUSH, SCOPE_PARTITION, part=1)
+    await wait_done(env, run, walk_limit(env, len(dirty)) + 12 * env.mem.write_latency)
+    stop["now"] = True
+    sent = await stream
+    await watcher
+    await env.quiesce()
+    if peak["writes"] < 12:
+        env.fail(f"{run.name}: at most {peak['writes']} writes in flight, the case needs partition 1 at its cap")
+    if sent < 16:
+        env.fail(f"{run.name}: the stream sent {sent} writes, the case needs it to outlast the set's dirty lines")
+    for line in dirty:
+        if env.mem.data(line) != env.model.memory[line]:
+            env.fail(f"{run.name}: memory of {line:#x} differs from the model")
+    env.finish()
