@@ -617,6 +617,15 @@ touched must then be gone from the cache (or kept, for a clean), and lines out o
    * - ``test_mr3_refilled_way_during_partition_flush``
      - A partition flush completes, with every dirty line written back, while the partition streams
        misses into the one way its WAY_MASK allows in one set, each sent right after the last fill
+   * - ``test_walk_holds_four_wbb_entries``
+     - A partition flush of six sets with six dirty lines each, against 300-cycle B responses,
+       never has more than four write-backs in flight and reaches four. MAINT_VISITS lies between
+       one pass per write-back and the bound of the interface specification
+   * - ``test_flush_partition_at_its_wbb_cap``
+     - A partition flush completes, with its dirty lines written back, while the same partition keeps
+       its 12 WBB entries busy with dirty evictions against 400-cycle B responses. The flush also
+       completed on the RTL before the WBB claim, so the test shows the claim at work but cannot
+       tell that it is there
    * - ``test_pending_fills_in_scope``
      - Lines whose fills are held when a flush or invalidate starts are handled once the fills land,
        and the command is not done before
