@@ -95,6 +95,10 @@ Design weaknesses
 - A claim whose refused line leaves the record before the entry is held still takes the next
   entry to free, and the walk keeps that entry idle until its next decided op or the end of the
   command. Requests then have one entry fewer for that time. No test measures it.
+- No test reproduces the starvation that the WBB claim removes, where a partition at its cap
+  takes every entry it frees for its own misses while its flush waits.
+  ``test_maint.test_flush_partition_at_its_wbb_cap`` completes on the RTL with and without the
+  claim, because the walk's op often reaches T3 first.
 - The bound on a whole-slice walk is 2 + 3R decided visits per set, not 1 + 2R, because a recorded
   line of another partition can turn dirty between a refused pass and the next one, and the held
   entry serves only its own partition. The figure comes from reasoning, and no test reaches it.
