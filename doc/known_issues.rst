@@ -32,10 +32,10 @@ Missed targets
        layout size, ``make synth-small``
      - The victim choice moved from T3 to T2 and three rounds of RTL fixes in the other units took
        the full-size worst slack from -423 ps to -168 ps and the failing endpoints from thousands
-       to about a hundred. The remaining paths are the ingress (the T3 result through the
-       dependency release), the responses (bank read data through the bypass decision), the tag
-       pipeline (the fan-out of the join-partition setting into T2) and a few register-file
-       counters. Their worst figures move by up to 200 ps from one run to the next on the same
+       to about a hundred. The remaining paths are the responses (bank read data through the bypass
+       decision), the tag pipeline (the fan-out of the join-partition setting into T2) and a few
+       register-file counters. The ingress has no failing endpoint since its later change (+67 ps
+       in ``make synth`` and +15 ps in ``make synth-small``, see the Synthesis document). Their worst figures move by up to 200 ps from one run to the next on the same
        RTL. The Synthesis document has the figures per unit.
 
 Features not complete
@@ -102,11 +102,12 @@ Design weaknesses
 - The bound on a whole-slice walk is 2 + 3R decided visits per set, not 1 + 2R, because a recorded
   line of another partition can turn dirty between a refused pass and the next one, and the held
   entry serves only its own partition. The figure comes from reasoning, and no test reaches it.
-- ARREADY and AWREADY depend combinationally on the partition field of the request on offer,
-  because both channels share one acceptance slot and the table share rule depends on the
-  partition.
+- A maintenance command waits only for the writes that are in the request table at its start. A
+  write whose AW waits in its skid register at the MAINT_CMD access phase is not waited for, so it
+  meets the walk like a later write, although the Interface specification (under Maintenance
+  operations) counts it as accepted before the command. It needs an AW whose partition has used its
+  table share at that moment. No test shows it.
 - The maintenance engine keeps one op in flight, so a walk takes at least five cycles a set, about
   10,000 cycles for the whole slice at full size.
-- ``crl_ingress.sv`` is past the 600 lines of logic at which a module should be split.
 - At the 256-set size, Verilator ``-Wall`` warns of unused upper bits of the bank RAM address in
   ``crl_bank``. ``make lint`` covers the two shipped builds, which are clean.
