@@ -62,6 +62,7 @@ module crl_ingress
 
     // Writes without a final outcome, for the maintenance start
     output logic [TABLE_ENTRIES-1:0] o_write_entries,
+    output logic                     o_aw_parked,
 
     // Wake events and allocation flags
     input logic [      MSHRS-1:0] i_mshr_freed,
@@ -193,6 +194,8 @@ module crl_ingress
       .i_wdata_rd_entry    (i_wdata_rd_entry),
       .o_write_entries     (o_write_entries)
   );
+
+  assign o_aw_parked = aw_parked;
 
   crl_ingress_issue #(
       .ENTRIES(ENTRIES)

@@ -229,6 +229,7 @@ module crl_llc_slice
   logic                                 maint_busy;
   logic                                 maint_complete;
   logic             [TABLE_ENTRIES-1:0] write_entries;
+  logic                                 aw_parked;
   logic                                 maint_valid;
   maint_op_t                            maint_op;
   logic                                 maint_keep_wbb;
@@ -281,6 +282,7 @@ module crl_llc_slice
       .i_result_valid       (result_valid),
       .i_result             (result),
       .o_write_entries      (write_entries),
+      .o_aw_parked          (aw_parked),
       .i_mshr_freed         (mshr_freed),
       .i_mshr_demand_ok     (mshr_demand_ok),
       .i_wbb_wake           (wbb_wake),
@@ -543,6 +545,7 @@ module crl_llc_slice
       .o_busy            (maint_busy),
       .o_complete        (maint_complete),
       .i_write_entries   (write_entries),
+      .i_write_parked    (aw_parked),
       .i_result_valid    (result_valid),
       .i_result          (result),
       .o_maint_valid     (maint_valid),

@@ -26,6 +26,7 @@ module crl_maint
 
     // Writes ahead of the start
     input logic       [TABLE_ENTRIES-1:0] i_write_entries,
+    input logic                           i_write_parked,
     input logic                           i_result_valid,
     // Only the entry and the final flag are used here
     // verilator lint_off UNUSEDSIGNAL
@@ -104,6 +105,8 @@ module crl_maint
   logic         [TABLE_ENTRIES-1:0] result_done;
   logic         [TABLE_ENTRIES-1:0] write_pending_r;
   logic         [TABLE_ENTRIES-1:0] write_pending_nxt;
+  logic                             parked_wait_r;
+  logic                             parked_wait_nxt;
   logic         [  WBB_ENTRIES-1:0] wbb_busy;
   logic         [  WBB_ENTRIES-1:0] wbb_pending_r;
   logic         [  WBB_ENTRIES-1:0] wbb_pending_nxt;
@@ -158,6 +161,7 @@ module crl_maint
     fill_wait_nxt = fill_wait_r & fill_busy_r & ways_kept;
     wbb_wait_nxt = wbb_wait_r;
     write_pending_nxt = write_pending_r & ~result_done;
+    parked_wait_nxt = parked_wait_r;
     wbb_pending_nxt = wbb_pending_r & wbb_busy;
     settle_nxt = settle_r;
     set_done = 1'b0;
@@ -167,6 +171,7 @@ module crl_maint
         if (i_start) begin
           state_nxt = STATE_GATE;
           write_pending_nxt = i_write_entries & ~result_done;
+          parked_wait_nxt = i_write_parked;
           first_nxt = 1'b1;
           fill_wait_nxt = '0;
           wbb_wait_nxt = 1'b0;
@@ -180,8 +185,15 @@ module crl_maint
         end
       end
 
+      // A write parked in the AW skid register at the start was accepted before the command.
+      // It enters the table in the cycle its parked flag falls, and we add every write the
+      // table holds then, which can only be more than needed.
       STATE_GATE: begin
-        if (write_pending_r == '0) begin
+        if (parked_wait_r && !i_write_parked) begin
+          parked_wait_nxt   = 1'b0;
+          write_pending_nxt = write_pending_nxt | (i_write_entries & ~result_done);
+        end
+        if (write_pending_r == '0 && !parked_wait_r) begin
           state_nxt = STATE_ISSUE;
         end
       end
@@ -261,6 +273,7 @@ module crl_maint
     if (!i_rst_n) begin
       state_r         <= STATE_IDLE;
       write_pending_r <= '0;
+      parked_wait_r   <= 1'b0;
       wbb_pending_r   <= '0;
       settle_r        <= '0;
       fill_wait_r     <= '0;
@@ -268,6 +281,7 @@ module crl_maint
     end else begin
       state_r         <= state_nxt;
       write_pending_r <= write_pending_nxt;
+      parked_wait_r   <= parked_wait_nxt;
       wbb_pending_r   <= wbb_pending_nxt;
       settle_r        <= settle_nxt;
       fill_wait_r     <= fill_wait_nxt;
@@ -312,7 +326,7 @@ module crl_maint
   // One op in flight, offered only after the start gate and the waits
   a_op_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_maint_valid |-> o_busy && write_pending_r == '0 && fill_wait_r == '0);
+      o_maint_valid |-> o_busy && write_pending_r == '0 && !parked_wait_r && fill_wait_r == '0);
 
   // A held op keeps its fields, and later visits may only lose ways to tag writes
   a_op_held :
