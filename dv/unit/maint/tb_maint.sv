@@ -62,6 +62,7 @@ module tb_maint;
 
   // Engine to the stand-ins
   logic             [TABLE_ENTRIES-1:0] write_entries;
+  logic                                 write_parked;
   logic                                 result_valid;
   t3_result_t                           result;
   logic                                 maint_valid;
@@ -131,6 +132,7 @@ module tb_maint;
       .o_busy            (busy),
       .o_complete        (complete),
       .i_write_entries   (write_entries),
+      .i_write_parked    (write_parked),
       .i_result_valid    (result_valid),
       .i_result          (result),
       .o_maint_valid     (maint_valid),
@@ -210,6 +212,15 @@ module tb_maint;
   int e_closing[TABLE_ENTRIES];
   bit [TABLE_ENTRIES-1:0] e_must;
   int gate_ready_cycle;
+
+  // Stand-in AW skid register: a write parked there enters the table later
+  int p_park = 0;
+  bit parked;
+  int parked_timer;
+  bit park_must;
+  int parks_waited;
+  int parked_entry = -1;
+  int parked_hold_until;
   int gate_snapshot;
   int results_at_start;
 
@@ -297,11 +308,11 @@ module tb_maint;
     entry = -1;
     if (pick >= 0) begin
       if (w_held >= 0) begin
-        entry = w_held;
+        entry  = w_held;
         w_held = -1;
         claims_used++;
         w_timer[entry] = $urandom_range(drain_max, drain_min) + wbb_delay;
-        w_show[entry] = wbb_delay;
+        w_show[entry]  = wbb_delay;
       end else if ($countones(w_walk) < WALK_ENTRIES) begin
         entry = wbb_take();
       end
@@ -339,6 +350,8 @@ module tb_maint;
   // Stand-in tag pipeline, WBB and request table. Everything the engine sees is driven with
   // nonblocking assignments, so the engine samples the values of the cycle that ends.
   always @(posedge clk) begin : stand_in
+    int reported;
+    reported = -1;
     cycle <= cycle + 1;
     grant_ok <= chance(p_grant);
     maint_done_valid <= 1'b0;
@@ -348,6 +361,8 @@ module tb_maint;
     if (!rst_n) begin
       pipe_busy <= 1'b0;
       e_must = '0;
+      parked = 1'b0;
+      park_must = 1'b0;
       w_must = '0;
       w_walk = '0;
       w_claim = 1'b0;
@@ -400,7 +415,7 @@ module tb_maint;
           way_mask_t left;
           maint_report_t report;
           if (chance(p_replay)) begin
-            left = pipe_op.ways;
+            left   = pipe_op.ways;
             report = '0;
           end else begin
             left = model_pass(pipe_op, report);
@@ -460,6 +475,7 @@ module tb_maint;
         end
         if (pick >= 0) begin
           reused_entry = pick;
+          reported = pick;
           result_valid <= 1'b1;
           result.entry <= table_idx_t'(pick);
           result.done <= 1'b1;
@@ -470,10 +486,14 @@ module tb_maint;
       end else if (chance(p_result)) begin : report
         int e;
         e = $urandom_range(TABLE_ENTRIES - 1);
-        if (e_state[e] == ENTRY_WRITE && !(e == reused_entry && holding_reuse())) begin
+        if (e_state[e] == ENTRY_WRITE && !(e == reused_entry && holding_reuse()) &&
+            !(e == parked_entry && int'(cycle) < parked_hold_until)) begin
+          bit done;
+          done = chance(70);
+          if (done) reported = e;
           result_valid <= 1'b1;
           result.entry <= table_idx_t'(e);
-          result.done <= chance(70);
+          result.done <= done;
           result.wait_kind <= WAIT_NONE;
           result.wait_index <= '0;
         end
@@ -485,9 +505,37 @@ module tb_maint;
         e = $urandom_range(TABLE_ENTRIES - 1);
         if (e_state[e] == ENTRY_FREE) e_state[e] = ENTRY_WRITE;
       end
+
+      // A parked write enters a free entry after a while. The engine then waits for every write
+      // the table holds, less one whose final result is reported in that cycle.
+      if (parked) begin : unpark
+        int e;
+        e = $urandom_range(TABLE_ENTRIES - 1);
+        if (parked_timer > 0) begin
+          parked_timer--;
+        end else if (e_state[e] == ENTRY_FREE && e != reused_entry) begin
+          e_state[e] = ENTRY_WRITE;
+          parked = 1'b0;
+          if (park_must) begin
+            // Its result comes late, so that a walk started without it is seen
+            park_must = 1'b0;
+            parks_waited++;
+            parked_entry = e;
+            parked_hold_until = int'(cycle) + 2000;
+            for (int w = 0; w < TABLE_ENTRIES; w++) begin
+              if (e_state[w] == ENTRY_WRITE && w != reported) e_must[w] = 1'b1;
+            end
+            gate_ready_cycle = int'(cycle);
+          end
+        end
+      end else if (chance(p_park)) begin
+        parked = 1'b1;
+        parked_timer = $urandom_range(40, 1);
+      end
     end
 
     for (int e = 0; e < TABLE_ENTRIES; e++) write_entries[e] <= e_state[e] == ENTRY_WRITE;
+    write_parked <= parked;
     // The fills of the walked set show in the MSHR status
     walk_held <= w_held >= 0;
     begin : fills
@@ -577,7 +625,7 @@ module tb_maint;
       end
     end else begin
       exp_set++;
-      exp_ways = '1;
+      exp_ways  = '1;
       exp_first = 1'b1;
     end
   endfunction
@@ -585,12 +633,14 @@ module tb_maint;
   // The entry of a result in the start cycle is taken again at once, and its new write gets
   // no result until the walk should have started
   function automatic bit holding_reuse();
-    return cmd_active && !walk_started && (e_must != '0 || int'(cycle) <= gate_ready_cycle + 3);
+    return cmd_active && !walk_started &&
+        (e_must != '0 || park_must || int'(cycle) <= gate_ready_cycle + 3);
   endfunction
 
   // Start gate, completion, keep flag and same-cycle clears
   function automatic void monitor();
-    if (cmd_active && !walk_started && e_must == '0 && int'(cycle) == gate_ready_cycle + 3) begin
+    if (cmd_active && !walk_started && e_must == '0 && !park_must &&
+        int'(cycle) == gate_ready_cycle + 3) begin
       error($sformatf(
             "walk not started two cycles after the writes ahead finished at %0d", gate_ready_cycle
             ));
@@ -598,7 +648,9 @@ module tb_maint;
     if (cmd_active && maint_valid && !walk_started) begin
       walk_started = 1'b1;
       reused_entry = -1;
-      if (e_must != '0) error("op offered before the writes ahead of the start had finished");
+      if (e_must != '0 || park_must) begin
+        error("op offered before the writes ahead of the start had finished");
+      end
       if (int'(cycle) > gate_ready_cycle + 2) begin
         error($sformatf(
               "walk started at cycle %0d, writes ahead finished at %0d", cycle, gate_ready_cycle));
@@ -749,6 +801,7 @@ module tb_maint;
           gate_snapshot += int'(e_must[e]);
         end
         gate_ready_cycle = cmd_start_cycle;
+        park_must = write_parked;
         if (result_valid && result.done && e_state[result.entry] == ENTRY_WRITE) begin
           results_at_start++;
         end
@@ -782,8 +835,8 @@ module tb_maint;
       if (wanted && m_visits[s] == 0) error($sformatf("set %0d not visited", s));
       if (!wanted && m_visits[s] != 0) error($sformatf("set %0d visited", s));
       if (m_decided[s] > 1 + 2 * m_recorded[s]) begin
-        error($sformatf("set %0d decided %0d times with %0d ways recorded", s, m_decided[s],
-                        m_recorded[s]));
+        error($sformatf(
+              "set %0d decided %0d times with %0d ways recorded", s, m_decided[s], m_recorded[s]));
       end
       for (int w = 0; w < WAYS; w++) begin
         if (!m_noted[s][w] || m_touched[s][w]) continue;
@@ -831,8 +884,10 @@ module tb_maint;
     p_wbb_traffic = 0;
     p_replay = 0;
     p_traffic_fill = 0;
+    p_park = 0;
     hold_wbb = 1'b0;
     cycles(60);
+    while (parked) @(posedge clk);
   endtask
 
   // Tests
@@ -994,8 +1049,13 @@ module tb_maint;
     for (int round = 0; round < rounds; round++) begin
       quiet();
       random_cache(30, 30, 0);
-      p_write  = 60;
-      p_result = $urandom_range(25, 3);
+      // The engine waits for every write in the table when a parked write enters it, the reused
+      // entry's new write too, so parked writes stay out of the rounds with a forced result. A
+      // round with parked writes has few writes in the table, so that only the parked one can
+      // hold the walk.
+      p_park   = round % 4 == 2 ? 30 : 0;
+      p_write  = p_park != 0 ? 2 : 60;
+      p_result = p_park != 0 ? 25 : $urandom_range(25, 3);
       cycles(100);
       run_command(MAINT_CLEAN, SCOPE_LINE, $urandom_range(SETS - 1), $urandom_range(WAYS - 1), 0,
                   round % 2 == 1);
@@ -1003,6 +1063,7 @@ module tb_maint;
     end
     if (gated == 0) error("no start had writes to wait for");
     if (results_at_start == 0) error("no result met the access cycle of a start");
+    if (parks_waited == 0) error("no start met a parked write");
     finish_test("write_gate", errors_at_start);
   endtask
 
@@ -1105,6 +1166,10 @@ module tb_maint;
     w_walk = '0;
     claims_held = 0;
     claims_used = 0;
+    parks_waited = 0;
+    parked = 1'b0;
+    park_must = 1'b0;
+    write_parked = 1'b0;
     grants = 0;
     empty_ends = 0;
     cycle = 0;
@@ -1142,8 +1207,8 @@ module tb_maint;
     end
     $display("%0d commands completed, %0d write-backs, %0d passes met a pending fill",
              complete_count, maint_writebacks, replays_seen);
-    $display("%0d entries held for the walk, %0d used, %0d sets ended by tag writes",
-             claims_held, claims_used, empty_ends);
+    $display("%0d entries held for the walk, %0d used, %0d sets ended by tag writes", claims_held,
+             claims_used, empty_ends);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "maintenance unit test failed");
     $finish;
