@@ -792,7 +792,8 @@ line held by one set and way, the lines owned by one partition, or every valid l
 Traffic goes on during the operation.
 
 * A command starts only after every write accepted before its MAINT_CMD access phase has a final
-  outcome. A start is refused while the init walk runs or another command is busy.
+  outcome, a write whose AW still waits in its skid register included. A start is refused while the
+  init walk runs or another command is busy.
 * The engine visits the sets in ascending order (one set for a line command). The operation covers
   the lines present in a set when the walk first visits it, pending fills included. A line whose
   fill is pending is handled once the fill has landed. The first visit records the ways that hold

@@ -102,11 +102,6 @@ Design weaknesses
 - The bound on a whole-slice walk is 2 + 3R decided visits per set, not 1 + 2R, because a recorded
   line of another partition can turn dirty between a refused pass and the next one, and the held
   entry serves only its own partition. The figure comes from reasoning, and no test reaches it.
-- A maintenance command waits only for the writes that are in the request table at its start. A
-  write whose AW waits in its skid register at the MAINT_CMD access phase is not waited for, so it
-  meets the walk like a later write, although the Interface specification (under Maintenance
-  operations) counts it as accepted before the command. It needs an AW whose partition has used its
-  table share at that moment. No test shows it.
 - The maintenance engine keeps one op in flight, so a walk takes at least five cycles a set, about
   10,000 cycles for the whole slice at full size.
 - At the 256-set size, Verilator ``-Wall`` warns of unused upper bits of the bank RAM address in

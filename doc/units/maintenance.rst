@@ -10,6 +10,8 @@ The register file decides a start in the access phase of the MAINT_CMD write. It
 
 A command must not overtake a write that was accepted before it. In the start cycle the engine therefore copies ``i_write_entries``, the request table entries that hold a write without a final outcome, and clears a bit whenever T3 reports a final result (``done`` set) for that entry. The walk begins once the copy is empty. The table frees an entry two cycles after T3 reported its result, and it drops the entry from ``o_write_entries`` already in the first of those cycles. A result reported in the start cycle itself is taken out of the copy as it is made. With both, every bit in the copy belongs to a write that has not been reported yet, so the next final result on that entry is always its own. A later write that reuses the entry is never in the copy and cannot hold the start.
 
+A write can also be accepted and still wait in the AW skid register of the ingress, when its partition has used its table share. ``i_write_parked`` shows such a write in the start cycle, and the engine then also waits for the cycle in which the flag falls. The write has entered the table in that cycle, and the engine adds every write the table then holds to the copy. Writes accepted after the start may come along, which only delays the walk until their results. A write that parks after the start cycle is not waited for.
+
 Walk
 ~~~~
 
@@ -79,6 +81,9 @@ Ports
    * - ``i_write_entries``
      - in
      - Request table entries that hold a write without a final outcome
+   * - ``i_write_parked``
+     - in
+     - An accepted write waits in the AW skid register
    * - ``i_result_valid``, ``i_result``
      - in
      - T3 results, used for their entry and ``done`` flag
@@ -133,7 +138,7 @@ The testbench in ``dv/unit/maint`` runs the register file and the engine togethe
    * - ``dirty_set``
      - A set with 16 dirty lines of one partition and one with 13, with only three WBB entries free, take one write-back per pass and are fully handled
    * - ``write_gate``
-     - The walk starts no earlier than the last result of the writes open in the start cycle and at most two cycles after it, also when a result comes in the start cycle itself and its entry is reused
+     - The walk starts no earlier than the last result of the writes open in the start cycle and at most two cycles after it, also when a result comes in the start cycle itself and its entry is reused. With a write parked in the start cycle it also waits for that write, which enters the table later and has its result held back for 2,000 cycles
    * - ``completion``
      - Completion waits for a held write-back, a DONE clear in the cycle DONE is set leaves it set, and DONE drives the interrupt
    * - ``random_walks``
