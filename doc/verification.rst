@@ -433,12 +433,28 @@ AWREADY or WREADY is high at an edge where reset is low or inside the init walk.
    * - ``test_ready.test_every_port_in_first_cycle_after_walk``
      - AR, AW with its W beat, and an APB write, all in the first cycle the channels are ready
        after the init walk, twice
+   * - ``test_ready.test_maint_waits_for_parked_write``
+     - A write to a dirty line of partition 1 waits in the AW skid register, because the partition's
+       17 table entries hold reads that wait for an MSHR behind a held fill (partition 2 reserves
+       every MSHR but one). A clean or flush of the line, of partition 1 or of the slice is then
+       written, and the fill is released 400 cycles later. The command must not be done before the
+       write has entered the table, and at DONE memory must hold the write merged over the line.
+       The six cases also send the W beat only after the command, or place the AW handshake in the
+       MAINT_CMD setup phase
+   * - ``test_ready.test_parked_write_after_maint_start``
+     - The same set-up with the write accepted after the MAINT_CMD access phase, so its order
+       against the visit is free. A line command must complete while the write is still parked.
+       Memory must hold the line's value at the command or the write, and a later read returns the
+       write (from memory after a flush exactly when memory holds it)
 
 Both modules run on the default, lean and small builds. We also ran them against the RTL as it was
 before the walk record and the skid registers. Against the walk without its record and WBB claim
 (small build), MR-4 and WK-2 fail on the four-entry check, and WK-1 and WK-3 fail on the read of
 MAINT_VISITS, which was not mapped. Against the ingress without skid registers (all three builds),
 the two parked-request tests fail because the channel took no request beyond the partition's share.
+Against the maintenance start that waited only for writes in the request table (all three builds),
+every case of ``test_maint_waits_for_parked_write`` fails, because memory keeps the line's old value,
+and the line commands are done while the write still waits in the skid register.
 
 Coverage
 --------
