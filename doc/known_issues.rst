@@ -80,6 +80,13 @@ Verification gaps
   upstream AR to the downstream AR, an upper bound on the specified wait.
 - The maintenance walk has no specified rate, so its tests only bound completion generously
   (16 cycles a set plus a margin).
+- The walk tests (``test_walk``) hold MAINT_VISITS to its specified bound exactly, but their time
+  budget allows 8 cycles for each op of that bound, and every walk ends well inside it (see the
+  measurements of ``make test``), so the budget only catches a walk held far beyond its bound.
+- At the ports a maintenance write-back looks like an eviction, so the four-entry limit of the walk
+  is checked only on lines that no request evicts (WK-2 and MR-4). Against the walk without its
+  WBB claim, MR-4 failed on that limit but its walk still finished within the budget, so no test
+  shows requests taking every freed entry from the walk.
 - ``make ci`` took 43 minutes in ``.ci/run`` on a clean clone, above the half hour it aims at. The
   Verilator coverage run (16 minutes), the top-level suite (10 minutes) and the mutants (7
   minutes) take most of it.
@@ -95,18 +102,20 @@ Verification gaps
 Design weaknesses
 -----------------
 
-- A line refilled into a way just as the way's previous fill frees is a new line of the set that the
-  walk handles too, so a partition with a one-way WAY_MASK that streams misses into one set, timed
-  against its fills, can hold a flush of its partition for as long as the stream lasts (review case
-  MR-3). ``test_maint.test_mr3_refilled_way_during_partition_flush`` (every build) fails on it.
-- A maintenance write-back has no claim on a freed WBB entry, so other partitions' evictions, with
-  B responses timed against the walk, can take every freed entry before the walk's op reaches T3
-  (review case MR-4). No test shows it.
-- A maintenance command waits only for the writes that are in the request table at its start. A
-  write whose AW waits in its skid register at the MAINT_CMD access phase is not waited for, so it
-  meets the walk like a later write, although the Interface specification (under Maintenance
-  operations) counts it as accepted before the command. It needs an AW whose partition has used its
-  table share at that moment. No test shows it.
+- The maintenance walk's bound on visits holds whatever the traffic, but its time depends on the
+  downstream and upstream channels. A recorded fill waits for memory and for the return of its read
+  targets, and an op refused a bank queue slot waits until that queue has room, which a stalled R
+  channel can delay for as long as it lasts. No test stalls R during a walk.
+- A claim whose refused line leaves the record before the entry is held still takes the next
+  entry to free, and the walk keeps that entry idle until its next decided op or the end of the
+  command. Requests then have one entry fewer for that time. No test measures it.
+- No test reproduces the starvation that the WBB claim removes, where a partition at its cap
+  takes every entry it frees for its own misses while its flush waits.
+  ``test_maint.test_flush_partition_at_its_wbb_cap`` completes on the RTL with and without the
+  claim, because the walk's op often reaches T3 first.
+- The bound on a whole-slice walk is 2 + 3R decided visits per set, not 1 + 2R, because a recorded
+  line of another partition can turn dirty between a refused pass and the next one, and the held
+  entry serves only its own partition. The figure comes from reasoning, and no test reaches it.
 - The maintenance engine keeps one op in flight, so a walk takes at least five cycles a set, about
   10,000 cycles for the whole slice at full size.
 - At the 256-set size, Verilator ``-Wall`` warns of unused upper bits of the bank RAM address in

@@ -492,6 +492,98 @@ order of a race free, they check only that each outcome fits one of the legal or
    * - ``test_coverage_regs.test_version_and_replay_count``
      - VERSION and PIPE_REPLAYS, and the unmapped words around them
 
+Maintenance walk and upstream ready tests
+-----------------------------------------
+
+``test_walk`` puts the maintenance walk under contention for WBB entries and fill slots and
+checks that it ends within its bound. Every test reads MAINT_VISITS after DONE and holds it to
+the sum over the walked sets of 2(1 + 2R), or 2(2 + 3R) for a whole-slice command, where R is the
+number of ways that hold or await a line in scope at the start. We take R from the model, and count
+all 16 ways in a set whose lines race the walk. The time from the MAINT_CMD access to DONE is held
+to a cycle budget made from the same bound. No walk rate is specified, so the budget allows 8
+cycles for each op of the bound, the memory latency for each recorded way, and one write-back drain
+(the longest B delay the test's memory can give) for each write-back and one more for completion.
+After the walk the memory image of every line that only the walk touched is compared with the
+model, and every line is read back through the scoreboard. Both figures of every case are listed
+with their limits in the measurements of ``make test``. The walk ends well inside the budget in
+every case, so the budget only catches a walk that is held far beyond its bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Test
+     - Reaches
+   * - ``test_walk.test_mr4_partition_flush_with_contested_entries``
+     - A partition flush while two other partitions keep all 16 WBB entries busy with dirty
+       evictions. B responses are held and let out one every 64 cycles, then four every 200
+       cycles, so every freed entry is contested.
+   * - ``test_walk.test_wk1_flush_of_partition_at_wbb_limit``
+     - A partition flush while the partition itself holds 12 entries with its own dirty evictions
+       (B after 300 cycles)
+   * - ``test_walk.test_wk2_slice_flush_beside_dirty_misses``
+     - A slice flush of 288 dirty lines beside another partition's read and write misses, whose
+       requests must be accepted and answered in every window of the walk. Only the walk writes the
+       dirty lines back, so their writes in flight must never exceed four. The walk's write-backs of
+       the other partition's lines cannot be told apart from its evictions at the ports, so this
+       check does not count them.
+   * - ``test_walk.test_wk3_partition_flush_with_error_fill``,
+       ``test_walk.test_wk3_partition_invalidate_with_error_fill``
+     - A recorded way whose fill is held at the start and then fails, then a write that may only
+       take that way. The write arrived after the visit, so it must stay in the cache, dirty.
+
+MR-4, WK-1 and WK-2 also count each partition's writes in flight at every edge (at most 12), and
+every test watches the upstream readies as ``test_ready`` does.
+
+``test_ready`` covers the registered readies and the skid registers. A monitor fails when ARREADY,
+AWREADY or WREADY is high at an edge where reset is low or inside the init walk.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Test
+     - Reaches
+   * - ``test_ready.test_parked_read_beside_write``
+     - Reads of one partition with R held until its tracker share of 68 is used. Exactly one more
+       handshake completes and waits in the skid register, while writes of another partition are
+       accepted and answered on AW.
+   * - ``test_ready.test_parked_write_beside_read``
+     - Writes of one partition waiting for a held fill until its table share of 17 is used and one
+       more waits in the skid register with its W beat on the bus. WREADY must stay low for that
+       beat, reads of another partition go through, and the write lands once the fill returns.
+   * - ``test_ready.test_reset_with_parked_requests``
+     - A reset with a read miss and a write miss in the skid registers. Memory sees neither after
+       the reset, and both lines read back as memory holds them.
+   * - ``test_ready.test_requests_on_the_reset_edge``
+     - AR, AW and the W beat of an accepted AW all raised in the cycle reset falls. No ready may be
+       high at that edge, and none of them is acted on after the reset.
+   * - ``test_ready.test_every_port_in_first_cycle_after_walk``
+     - AR, AW with its W beat, and an APB write, all in the first cycle the channels are ready
+       after the init walk, twice
+   * - ``test_ready.test_maint_waits_for_parked_write``
+     - A write to a dirty line of partition 1 waits in the AW skid register, because the partition's
+       17 table entries hold reads that wait for an MSHR behind a held fill (partition 2 reserves
+       every MSHR but one). A clean or flush of the line, of partition 1 or of the slice is then
+       written, and the fill is released 400 cycles later. The command must not be done before the
+       write has entered the table, and at DONE memory must hold the write merged over the line.
+       The six cases also send the W beat only after the command, or place the AW handshake in the
+       MAINT_CMD setup phase
+   * - ``test_ready.test_parked_write_after_maint_start``
+     - The same set-up with the write accepted after the MAINT_CMD access phase, so its order
+       against the visit is free. A line command must complete while the write is still parked.
+       Memory must hold the line's value at the command or the write, and a later read returns the
+       write (from memory after a flush exactly when memory holds it)
+
+Both modules run on the default, lean and small builds. We also ran them against the RTL as it was
+before the walk record and the skid registers. Against the walk without its record and WBB claim
+(small build), MR-4 and WK-2 fail on the four-entry check, and WK-1 and WK-3 fail on the read of
+MAINT_VISITS, which was not mapped. Against the ingress without skid registers (all three builds),
+the two parked-request tests fail because the channel took no request beyond the partition's share.
+Against the maintenance start that waited only for writes in the request table (all three builds),
+every case of ``test_maint_waits_for_parked_write`` fails, because memory keeps the line's old value,
+and the line commands are done while the write still waits in the skid register.
+
 Coverage
 --------
 
@@ -692,7 +784,9 @@ take their expected values from the maintenance part of the reference model
 (``dv/model/crl_maint_model.py``). The model holds MAINT_CMD, MAINT_TARGET and MAINT_STATUS with
 their access rules, refuses a start while its init walk flag is set or a command is busy, and
 applies a command's walk to its tags when the command starts. It stays busy until the test has seen
-DONE on the slice.
+DONE on the slice. MAINT_VISITS reads zero in the model until the first start and has no model value
+after it, because the number of visits depends on timing. A test that reads it checks it against
+the bound given under Maintenance operations in the interface specification.
 
 With traffic stopped the model knows every line, so a test checks the exact lines and data written
 back, the partition counters, and, through serial reads afterwards, which lines hit and which go to
@@ -740,6 +834,18 @@ touched must then be gone from the cache (or kept, for a clean), and lines out o
        the new one
    * - ``test_r4_busy_set_does_not_hold_walk``
      - A command completes in bounded time under a stream of misses to one set
+   * - ``test_mr3_refilled_way_during_partition_flush``
+     - A partition flush completes, with every dirty line written back, while the partition streams
+       misses into the one way its WAY_MASK allows in one set, each sent right after the last fill
+   * - ``test_walk_holds_four_wbb_entries``
+     - A partition flush of six sets with six dirty lines each, against 300-cycle B responses,
+       never has more than four write-backs in flight and reaches four. MAINT_VISITS lies between
+       one pass per write-back and the bound of the interface specification
+   * - ``test_flush_partition_at_its_wbb_cap``
+     - A partition flush completes, with its dirty lines written back, while the same partition keeps
+       its 12 WBB entries busy with dirty evictions against 400-cycle B responses. The flush also
+       completed on the RTL before the WBB claim, so the test shows the claim at work but cannot
+       tell that it is there
    * - ``test_pending_fills_in_scope``
      - Lines whose fills are held when a flush or invalidate starts are handled once the fills land,
        and the command is not done before

@@ -20,6 +20,11 @@ module crl_wbb
     output wbb_idx_t                o_free_index,
     output logic        [PARTS-1:0] o_part_ok,
 
+    // Entries of the maintenance walk
+    input  logic        i_walk_busy,
+    input  walk_claim_t i_walk_claim,
+    output walk_wbb_t   o_walk_wbb,
+
     // Wake-ups for waiting requests
     output logic [WBB_ENTRIES-1:0] o_wake,
     output logic [WBB_ENTRIES-1:0] o_freed,
@@ -137,16 +142,37 @@ module crl_wbb
     end
   end
 
+  // Write responses
+  logic                          b_fire;
+  wbb_idx_t                      b_entry;
+
+  // Walk entries and the claim
+  logic       [ WBB_ENTRIES-1:0] walk_r;
+  logic       [ WBB_ENTRIES-1:0] walk_nxt;
+  logic                          held_r;
+  logic       [ WBB_ENTRIES-1:0] held_mask_r;
+  wbb_idx_t                      held_entry_r;
+  part_t                         held_part_r;
+  logic                          claim_r;
+  part_t                         claim_part_r;
+  logic                          release_r;
+  part_t                         release_part_r;
+  logic       [WBB_WALK_MAX-1:0] walk_count_onehot;
+  logic                          walk_full;
+  logic                          hold_fire;
+  logic                          hold_own;
+  logic       [ WBB_ENTRIES-1:0] count_freed_r;
+
   // Allocation of the free entry
-  logic       wt_alloc;
-  logic       victim_write;
-  wbb_idx_t   alloc_entry;
-  logic       alloc_fire;
-  line_addr_t alloc_line;
-  part_t      alloc_part;
+  logic                          wt_alloc;
+  logic                          victim_write;
+  wbb_idx_t                      alloc_entry;
+  logic                          alloc_fire;
+  line_addr_t                    alloc_line;
+  part_t                         alloc_part;
 
   assign alloc_fire  = cmd_alloc || wt_alloc;
-  assign alloc_entry = o_free_index;
+  assign alloc_entry = (cmd_alloc && i_cmd.held) ? held_entry_r : o_free_index;
   assign alloc_line  = cmd_alloc ? i_cmd.alloc_line : i_wt.line;
   assign alloc_part  = cmd_alloc ? i_cmd.alloc_part : i_wt.part;
 
@@ -154,11 +180,13 @@ module crl_wbb
   logic [ WBB_ENTRIES-1:0] free_mask;
   logic [PART_COUNT_W-1:0] part_count[PARTS];
 
-  // An entry freed while its read hit waits for the RAM port is not handed out before the read
+  // An entry freed while its read hit waits for the RAM port is not handed out before the read.
+  // The walk's held entry is kept one-hot as well, because this mask feeds T3.
   always_comb begin
     free_mask = '0;
     for (int e = 0; e < WBB_ENTRIES; e++) begin
-      free_mask[e] = state_r[e] == WBB_FREE && !(read_cmd_r && read_entry_r == wbb_idx_t'(e));
+      free_mask[e] = state_r[e] == WBB_FREE && !(read_cmd_r && read_entry_r == wbb_idx_t'(e)) &&
+          !held_mask_r[e];
     end
   end
 
@@ -190,8 +218,11 @@ module crl_wbb
       if (count_alloc_r[p]) begin
         part_count_nxt[p] = part_count_nxt[p] + 1'b1;
       end
+      if (release_r && release_part_r == part_t'(p)) begin
+        part_count_nxt[p] = part_count_nxt[p] - 1'b1;
+      end
       for (int e = 0; e < WBB_ENTRIES; e++) begin
-        if (o_freed[e] && part_r[e] == part_t'(p)) begin
+        if (count_freed_r[e] && part_r[e] == part_t'(p)) begin
           part_count_nxt[p] = part_count_nxt[p] - 1'b1;
         end
       end
@@ -211,7 +242,8 @@ module crl_wbb
         part_count[p] <= part_count_nxt[p];
         part_full_r[p] <= part_count_nxt[p] >= PART_COUNT_W'(WBB_PART_MAX);
         part_full_after_alloc_r[p] <= part_count_nxt[p] >= PART_COUNT_W'(WBB_PART_MAX - 1);
-        count_alloc_r[p] <= alloc_fire && alloc_part == part_t'(p);
+        count_alloc_r[p] <= (alloc_fire && !(cmd_alloc && i_cmd.held) && alloc_part == part_t'(p)) ||
+            (hold_fire && !hold_own && claim_part_r == part_t'(p));
       end
     end
   end
@@ -224,6 +256,92 @@ module crl_wbb
 
   assign o_part_ok = o_free_any ? ~part_full : '0;
 
+
+  // Walk entries
+  // The walk holds at most WBB_WALK_MAX entries, its write-backs and its held entry together. A
+  // claim holds the next entry freed by a write response for the walk, but while the claim's
+  // partition is at its cap only one of that partition's own, and while the walk is at its
+  // limit only one of the walk's own. The held entry counts for the claim's partition from
+  // then on, so its write-back does not count again. An own entry simply keeps its count, and
+  // another partition's entry adds one, which we skip in a cycle where a request allocates for
+  // the claim's partition, because a partition count takes one increment per cycle. Cancels
+  // never free an entry while a claim waits, because no cancel happens during a clean or flush.
+  always_comb begin
+    walk_nxt = walk_r & ~freed;
+    if (cmd_alloc && i_cmd.walk) begin
+      walk_nxt[alloc_entry] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    walk_count_onehot = '0;
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      if (walk_r[e]) begin
+        walk_count_onehot = {walk_count_onehot[WBB_WALK_MAX-2:0], 1'b1};
+      end
+    end
+  end
+
+  assign walk_full = walk_count_onehot[WBB_WALK_MAX-1];
+
+  assign hold_own = part_r[b_entry] == claim_part_r;
+  assign hold_fire = claim_r && !held_r && i_walk_busy && b_fire &&
+      (!walk_full || walk_r[b_entry]) && !(cmd_alloc && i_cmd.walk) &&
+      (hold_own || (!part_full[claim_part_r] && !(alloc_fire && alloc_part == claim_part_r)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_freed_r <= '0;
+    end else begin
+      count_freed_r <= freed;
+      if (hold_fire && hold_own) begin
+        count_freed_r[b_entry] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_r    <= '0;
+      held_r    <= 1'b0;
+      held_mask_r <= '0;
+      claim_r   <= 1'b0;
+      release_r <= 1'b0;
+    end else begin
+      walk_r    <= walk_nxt;
+      release_r <= held_r && (i_walk_claim.give_back || !i_walk_busy);
+      if (hold_fire) begin
+        held_r <= 1'b1;
+        held_mask_r <= WBB_ENTRIES'(1) << b_entry;
+      end else if (i_walk_claim.give_back || !i_walk_busy || (cmd_alloc && i_cmd.held)) begin
+        held_r <= 1'b0;
+        held_mask_r <= '0;
+      end
+      if (i_walk_claim.claim && i_walk_busy) begin
+        claim_r <= 1'b1;
+      end else if (hold_fire || !i_walk_busy) begin
+        claim_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hold_fire) begin
+      held_entry_r <= b_entry;
+      held_part_r  <= claim_part_r;
+    end
+    if (i_walk_claim.claim) begin
+      claim_part_r <= i_walk_claim.claim_part;
+    end
+    release_part_r <= held_part_r;
+  end
+
+  always_comb begin
+    o_walk_wbb.room = !walk_full;
+    o_walk_wbb.held = held_r;
+    o_walk_wbb.held_entry = held_entry_r;
+    o_walk_wbb.held_part = held_part_r;
+  end
 
   // Status towards the tag pipeline
   // A full read queue hides every entry's full flag, so read hits replay until the queue drains.
@@ -248,11 +366,13 @@ module crl_wbb
   end
 
   // Write-through allocation
-  // It takes the free entry only in a cycle where the tag pipeline neither allocates nor writes data.
+  // It takes the free entry only in a cycle where the tag pipeline neither allocates nor writes
+  // data, and only below its partition's cap like every other allocation.
 
   assign victim_write = i_victim_valid && !cmd_writes_ram;
   assign o_victim_ready = victim_write;
-  assign wt_alloc = i_wt_valid && o_free_any && !cmd_alloc && !cmd_writes_ram && !i_victim_valid;
+  assign wt_alloc = i_wt_valid && o_free_any && !part_full[i_wt.part] && !cmd_alloc &&
+      !cmd_writes_ram && !i_victim_valid;
   assign o_wt_ready = wt_alloc;
 
   // Drain selection
@@ -402,8 +522,6 @@ module crl_wbb
   );
 
   // Write response
-  logic     b_fire;
-  wbb_idx_t b_entry;
 
   assign o_m_bready = i_rst_n;
   assign b_fire     = i_m_bvalid;
@@ -462,16 +580,23 @@ module crl_wbb
     end
 
     // Allocation
-    // The age row and column of the free entry are written in every cycle, taken or not, so
-    // that the late allocation does not fan out to them. Only entries holding data read them.
+    // The age rows and columns of the free entry and of the walk's held entry are written in
+    // every cycle, taken or not, so that the late allocation does not fan out to them. Only
+    // entries holding data read them.
     if (alloc_fire) begin
       state_nxt[alloc_entry]   = (cmd_alloc && !i_cmd.alloc_data) ? WBB_RESERVED : WBB_DATA;
       blocked_nxt[alloc_entry] = 1'b0;
     end
     if (o_free_any) begin
       for (int e = 0; e < WBB_ENTRIES; e++) begin
-        older_nxt[alloc_entry][e] = state_r[e] != WBB_FREE;
-        older_nxt[e][alloc_entry] = 1'b0;
+        older_nxt[o_free_index][e] = state_r[e] != WBB_FREE;
+        older_nxt[e][o_free_index] = 1'b0;
+      end
+    end
+    if (held_r) begin
+      for (int e = 0; e < WBB_ENTRIES; e++) begin
+        older_nxt[held_entry_r][e] = state_r[e] != WBB_FREE;
+        older_nxt[e][held_entry_r] = 1'b0;
       end
     end
 
@@ -686,7 +811,31 @@ module crl_wbb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> state_r[b_entry] == WBB_SENT);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       b_fire |-> i_m_bid[MEM_ID_W-1:WBB_W] == '0);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_alloc |-> o_free_any);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_alloc && !i_cmd.held |-> o_free_any);
+
+  // Walk entries and the claim
+  a_held_only_for_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_alloc && i_cmd.held |-> i_cmd.walk && held_r && state_r[held_entry_r] == WBB_FREE);
+
+  a_held_not_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_r && alloc_fire && !(cmd_alloc && i_cmd.held) |-> alloc_entry != held_entry_r);
+
+  a_held_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_mask_r == (held_r ? WBB_ENTRIES'(1) << held_entry_r : '0));
+
+  a_walk_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      walk_r
+  ) + 32'(held_r) <= WBB_WALK_MAX);
+
+  for (genvar p = 0; p < PARTS; p++) begin : g_part_cap
+    a_part_cap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        part_count[p] <= PART_COUNT_W'(WBB_PART_MAX));
+  end
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_victim_valid |-> state_r[i_victim.entry] == WBB_RESERVED);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

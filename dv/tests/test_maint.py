@@ -1384,3 +1384,105 @@ async def test_mr3_refilled_way_during_partition_flush(dut):
                 env.fail(f"{run.name}: memory of {line:#x} differs from the model")
         dirty = []
     env.finish()
+
+
+# WBB entries of the walk
+REG_MAINT_VISITS = 0x10C
+WALK_WBB_LIMIT = 4
+
+
+async def writes_in_flight_peak(env, peak, stop):
+    """Largest number of downstream writes waiting for their B, sampled every cycle."""
+    while not stop["now"]:
+        await RisingEdge(env.clock)
+        peak["writes"] = max(peak["writes"], len(env.mem.writes_in_flight))
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_walk_holds_four_wbb_entries(dut):
+    env = maint_env(dut)
+    await env.start()
+    rng = random.Random(env.build.seed * 41)
+
+    # Six dirty lines of partition 1 in each of six sets, written back against slow B responses
+    placed = Placed(env)
+    sets = spread_sets(env, 6)
+    per_set = 6
+    spread(env, placed, [1], sets, per_set, rng, kinds=("write",))
+    await placed.install()
+    env.mem.write_latency = 300
+
+    # Only the walk writes back while the slice is quiet, so every write in flight is one of its
+    # entries
+    peak = {"writes": 0}
+    stop = {"now": False}
+    watcher = cocotb.start_soon(writes_in_flight_peak(env, peak, stop))
+    run = await run_idle(env, OP_FLUSH, SCOPE_PARTITION, part=1)
+    stop["now"] = True
+    await watcher
+    if len(run.outcome.mem_writes) != per_set * len(sets):
+        env.fail(f"model writes back {len(run.outcome.mem_writes)} lines, the case needs {per_set * len(sets)}")
+    if peak["writes"] > WALK_WBB_LIMIT:
+        env.fail(f"{run.name}: {peak['writes']} write-backs waited for their B at once, "
+                 f"the walk may hold {WALK_WBB_LIMIT} WBB entries")
+    if peak["writes"] < WALK_WBB_LIMIT:
+        env.fail(f"{run.name}: at most {peak['writes']} write-backs in flight, the case needs the walk at its limit")
+
+    # One write-back a pass, and at most 1 + 2R decided visits a set, each possibly replayed once
+    visits = await reg_read(env, REG_MAINT_VISITS)
+    least = env.build.sets + (per_set - 1) * len(sets)
+    most = 2 * (env.build.sets - len(sets)) + 2 * (1 + 2 * per_set) * len(sets)
+    env.record("maintenance ops of a six-set partition flush", visits, f"{least} to {most}", least <= visits <= most)
+    if not least <= visits <= most:
+        env.fail(f"{run.name}: MAINT_VISITS {visits}, the walk needs {least} and may send {most}")
+    await read_all(env, [line for line, _, _ in placed.lines])
+    env.finish()
+
+
+async def dirty_eviction_stream(env, set_index, first_tag, user, stop, depth=8):
+    """Full-line write misses to new lines of one set, depth at a time, each evicting a dirty line."""
+    sent = 0
+    waiting = []
+    while not stop["now"]:
+        line = fresh_lines(env, set_index, 1, first_tag + sent)[0]
+        waiting.append(env.up.write(line, random_line_data(env.rng), FULL_STRB, ident=sent % 4, user=user))
+        sent += 1
+        if len(waiting) >= depth:
+            await env.wait_request(waiting.pop(0), limit=20000)
+    for request in waiting:
+        await env.wait_request(request, limit=20000)
+    return sent
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_flush_partition_at_its_wbb_cap(dut):
+    env = maint_env(dut)
+    await env.start()
+    user = user_bits(part=1, core=1)
+    stream_set = env.build.sets // 2
+
+    # Partition 1 fills one set with dirty lines and keeps evicting them against slow B responses,
+    # so it sits at its 12 WBB entries while its own flush runs
+    dirty = await fill_serial(env, 1, 6, user, 0x3000)
+    dirty += await fill_serial(env, stream_set, 16, user, 0x3100)
+    env.mem.write_latency = 400
+    env.sb.use_model = True
+    peak = {"writes": 0}
+    stop = {"now": False}
+    watcher = cocotb.start_soon(writes_in_flight_peak(env, peak, stop))
+    stream = cocotb.start_soon(dirty_eviction_stream(env, stream_set, 0x10000, user, stop))
+    await ClockCycles(env.clock, 300)
+    run = await start_command(env, OP_FLUSH, SCOPE_PARTITION, part=1)
+    await wait_done(env, run, walk_limit(env, len(dirty)) + 12 * env.mem.write_latency)
+    stop["now"] = True
+    sent = await stream
+    await watcher
+    await env.quiesce()
+    if peak["writes"] < 12:
+        env.fail(f"{run.name}: at most {peak['writes']} writes in flight, the case needs partition 1 at its cap")
+    if sent < 16:
+        env.fail(f"{run.name}: the stream sent {sent} writes, the case needs it to outlast the set's dirty lines")
+    for line in dirty:
+        if env.mem.data(line) != env.model.memory[line]:
+            env.fail(f"{run.name}: memory of {line:#x} differs from the model")
+    env.finish()
