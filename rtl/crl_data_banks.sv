@@ -27,10 +27,13 @@ module crl_data_banks
     output victim_data_t o_victim,
     input  logic         i_victim_ready,
 
-    // Read data to the responses
-    output logic       o_rdata_valid,
-    output read_data_t o_rdata,
-    input  logic       i_rdata_ready
+    // Read data to the responses, with the tracker index of every bank's line and the bank
+    // picked, which the responses look up ahead of the pick
+    output logic                     o_rdata_valid,
+    output read_data_t               o_rdata,
+    input  logic                     i_rdata_ready,
+    output tracker_idx_t             o_rdata_tracker[BANKS],
+    output logic         [BANKS-1:0] o_rdata_picked
 );
 
   logic         [     BANKS-1:0] req_valid;
@@ -105,6 +108,10 @@ module crl_data_banks
     o_victim = victim[victim_pick];
     o_rdata_valid = rdata_valid[rdata_pick];
     o_rdata = rdata[rdata_pick];
+    for (int b = 0; b < BANKS; b++) begin
+      o_rdata_tracker[b] = rdata[b].tracker;
+      o_rdata_picked[b]  = (rdata_pick == BANK_W'(b));
+    end
   end
 
   always_comb begin

@@ -201,6 +201,8 @@ module crl_llc_slice
   logic                                 bank_rdata_valid;
   read_data_t                           bank_rdata;
   logic                                 bank_rdata_ready;
+  tracker_idx_t                         bank_rdata_trackers  [      BANKS];
+  logic             [        BANKS-1:0] bank_rdata_picked;
   logic                                 fill_rdata_valid;
   read_data_t                           fill_rdata;
   logic                                 fill_rdata_ready;
@@ -409,7 +411,9 @@ module crl_llc_slice
       .i_victim_ready (victim_ready),
       .o_rdata_valid  (bank_rdata_valid),
       .o_rdata        (bank_rdata),
-      .i_rdata_ready  (bank_rdata_ready)
+      .i_rdata_ready  (bank_rdata_ready),
+      .o_rdata_tracker(bank_rdata_trackers),
+      .o_rdata_picked (bank_rdata_picked)
   );
 
   crl_wbb u_wbb (
@@ -461,6 +465,8 @@ module crl_llc_slice
       .i_bank_valid        (bank_rdata_valid),
       .i_bank              (bank_rdata),
       .o_bank_ready        (bank_rdata_ready),
+      .i_bank_trackers     (bank_rdata_trackers),
+      .i_bank_picked       (bank_rdata_picked),
       .i_fill_valid        (fill_rdata_valid),
       .i_fill              (fill_rdata),
       .o_fill_ready        (fill_rdata_ready),

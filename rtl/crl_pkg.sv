@@ -340,6 +340,17 @@ package crl_pkg;
     set_state_t aged_state;
   } tag_choice_t;
 
+  // Allocation settings of one op, taken from the configuration in T1 for its T2 choice
+  typedef struct packed {
+    part_t            part;
+    logic [PARTS-1:0] part_one_hot;
+    way_mask_t        ways;
+    logic             join_active;
+    logic             join_build;
+    logic [PARTS-1:0] join_one_hot;
+    way_mask_t        join_ways;
+  } alloc_setting_t;
+
   // Partition that owns a line allocated by an op: the join partition for a join build, the
   // stash partition for a stash write, else the requester's
   // verilator lint_off UNUSEDSIGNAL

@@ -6,7 +6,7 @@
 module crl_read_tracker
   import crl_pkg::*;
 #(
-    parameter int unsigned LOOKUPS = 3,
+    parameter int unsigned LOOKUPS = BANKS + 2,
     parameter int unsigned ENTRIES = TRACKERS
 ) (
     input logic i_clk,
@@ -18,11 +18,12 @@ module crl_read_tracker
     output tracker_idx_t               o_free_index,
     output logic           [PARTS-1:0] o_part_ok,
 
-    // Chain state of the lines the sources offer
-    input  tracker_idx_t               i_lookup_index[LOOKUPS],
+    // Chain state of the lines the sources offer, and the lookup of the line taken
+    input  tracker_idx_t               i_lookup_index  [LOOKUPS],
+    input  logic         [LOOKUPS-1:0] i_arrival_lookup,
     output logic         [LOOKUPS-1:0] o_lookup_head,
-    output axi_id_t                    o_lookup_id   [LOOKUPS],
-    output part_t                      o_lookup_part [LOOKUPS],
+    output axi_id_t                    o_lookup_id     [LOOKUPS],
+    output part_t                      o_lookup_part   [LOOKUPS],
 
     // Data and prefetch completion
     input logic                       i_data_valid,
@@ -137,12 +138,18 @@ module crl_read_tracker
   // because the bypass decision waits for it and the source line index arrives late.
   entry_mask_t lookup_onehot[LOOKUPS];
 
+  // The ID and partition are taken with the same one-hot mask, so the late index drives one
+  // decoder only.
   always_comb begin
     for (int k = 0; k < LOOKUPS; k++) begin
       lookup_onehot[k] = entry_mask_t'(1) << i_lookup_index[k];
       o_lookup_head[k] = |(head_now & lookup_onehot[k]);
-      o_lookup_id[k]   = id_r[i_lookup_index[k]];
-      o_lookup_part[k] = part_r[i_lookup_index[k]];
+      o_lookup_id[k]   = '0;
+      o_lookup_part[k] = '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        o_lookup_id[k] |= lookup_onehot[k][e] ? id_r[e] : '0;
+        o_lookup_part[k] |= lookup_onehot[k][e] ? part_r[e] : '0;
+      end
     end
   end
 
@@ -205,7 +212,6 @@ module crl_read_tracker
   // head from the bypass hand-over a cycle later.
   entry_mask_t tail_hit;
   entry_mask_t tail_link;
-  logic        tail_data;
   logic        alloc_link;
 
   always_comb begin
@@ -214,7 +220,6 @@ module crl_read_tracker
     end
     tail_link  = i_alloc_valid ? tail_hit & ~issued_onehot : '0;
     alloc_link = tail_link != '0;
-    tail_data  = (tail_hit & data_onehot) != '0;
   end
 
   // Head hand-over
@@ -242,73 +247,72 @@ module crl_read_tracker
   // head_now and issued_now merge them in the next cycle, so every reader sees the same bits
   // as with an immediate update. The group registers differ in their inputs, so synthesis
   // keeps them apart and no register drives more than 8 entries.
+  // The successors of the line of every source are registered as they are, one mask per
+  // lookup, and the group registers of each lookup say which of them took the bypass, so the
+  // decision never selects among the 128-bit masks. A new read that links behind the bypassed
+  // tail takes its head through new_head_r.
   entry_mask_t               bypass_entry_r;
-  entry_mask_t               bypass_next_r;
+  entry_mask_t               bypass_next_r       [LOOKUPS];
   entry_mask_t               new_entry_r;
   logic        [ GROUPS-1:0] bypass_issued_r;
-  logic        [ GROUPS-1:0] bypass_head_r;
+  logic        [ GROUPS-1:0] bypass_head_r       [LOOKUPS];
   logic        [ GROUPS-1:0] new_head_r;
-  entry_mask_t               data_pass;
-  entry_mask_t               bypass_next;
   logic        [ GROUPS-1:0] data_group;
   logic        [ GROUPS-1:0] free_group;
-  entry_mask_t               lookup_pass      [LOOKUPS];
+  entry_mask_t               lookup_pass         [LOOKUPS];
   logic        [LOOKUPS-1:0] tail_lookup;
-  logic        [ GROUPS-1:0] lookup_next_group[LOOKUPS];
-  logic        [ GROUPS-1:0] bypass_head_nxt;
+  logic                      alloc_behind_bypass;
+  entry_mask_t               bypass_head;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      head_now[e] = head_r[e] || (bypass_head_r[e/GROUP] && bypass_next_r[e]) ||
-          (new_head_r[e/GROUP] && new_entry_r[e]);
+      bypass_head[e] = 1'b0;
+      for (int k = 0; k < LOOKUPS; k++) begin
+        bypass_head[e] |= bypass_head_r[k][e/GROUP] && bypass_next_r[k][e];
+      end
+      head_now[e]   = head_r[e] || bypass_head[e] || (new_head_r[e/GROUP] && new_entry_r[e]);
       issued_now[e] = issued_r[e] || (bypass_issued_r[e/GROUP] && bypass_entry_r[e]);
     end
   end
 
-  // A new read linked behind the bypassed tail is its successor
+  // Groups of the line taken and of the lowest free entry
   always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      data_pass[e] = valid_r[e] && !head_now[e] && (prev_r[e] == i_data_tracker);
-    end
-    bypass_next = data_pass | (tail_data ? alloc_onehot : '0);
     for (int g = 0; g < GROUPS; g++) begin
       data_group[g] = |data_onehot[g*GROUP+:GROUP];
       free_group[g] = |free_onehot[g*GROUP+:GROUP];
     end
   end
 
-  // Groups of the successors, found for the line of every source, because the source pick
-  // comes too late for the compares
+  // Successors of the line of every source
   always_comb begin
-    bypass_head_nxt = '0;
     for (int k = 0; k < LOOKUPS; k++) begin
       for (int e = 0; e < ENTRIES; e++) begin
         lookup_pass[k][e] = valid_r[e] && !head_now[e] && (prev_r[e] == i_lookup_index[k]);
       end
       tail_lookup[k] = (tail_hit & lookup_onehot[k]) != '0;
-      for (int g = 0; g < GROUPS; g++) begin
-        lookup_next_group[k][g] = (lookup_pass[k][g*GROUP+:GROUP] != '0) ||
-            (i_alloc_valid && tail_lookup[k] && free_group[g]);
-      end
-      if (i_bypass_lookup[k]) bypass_head_nxt |= lookup_next_group[k];
     end
+    alloc_behind_bypass = (i_bypass_lookup & tail_lookup) != '0;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bypass_issued_r <= '0;
-      bypass_head_r   <= '0;
       new_head_r      <= '0;
+      for (int k = 0; k < LOOKUPS; k++) bypass_head_r[k] <= '0;
     end else begin
       bypass_issued_r <= i_data_bypass ? data_group : '0;
-      bypass_head_r   <= bypass_head_nxt;
-      new_head_r      <= (i_alloc_valid && !alloc_link) ? free_group : '0;
+      new_head_r <= (i_alloc_valid && (!alloc_link || alloc_behind_bypass)) ? free_group : '0;
+      for (int k = 0; k < LOOKUPS; k++) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          bypass_head_r[k][g] <= i_bypass_lookup[k] && (lookup_pass[k][g*GROUP+:GROUP] != '0);
+        end
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     bypass_entry_r <= data_onehot;
-    bypass_next_r  <= bypass_next;
+    bypass_next_r  <= lookup_pass;
     new_entry_r    <= free_onehot;
   end
 
@@ -497,9 +501,30 @@ module crl_read_tracker
   // Head bits after an immediate update, kept for the late bypass checks only
   entry_mask_t                    next_head_check;
   logic         [     GROUPS-1:0] next_group_check;
+  logic         [     GROUPS-1:0] bypass_group_check;
+  entry_mask_t                    arrival_pass_check;
+  entry_mask_t                    data_pass;
+  logic                           tail_data;
+  entry_mask_t                    bypass_next;
 
   always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      data_pass[e] = valid_r[e] && !head_now[e] && (prev_r[e] == i_data_tracker);
+    end
+    tail_data   = (tail_hit & data_onehot) != '0;
+    bypass_next = data_pass | (tail_data ? alloc_onehot : '0);
     for (int g = 0; g < GROUPS; g++) next_group_check[g] = |bypass_next[g*GROUP+:GROUP];
+
+    arrival_pass_check = '0;
+    bypass_group_check = (i_alloc_valid && alloc_link && alloc_behind_bypass) ? free_group : '0;
+    for (int k = 0; k < LOOKUPS; k++) begin
+      if (i_arrival_lookup[k]) arrival_pass_check |= lookup_pass[k];
+      for (int g = 0; g < GROUPS; g++) begin
+        if (i_bypass_lookup[k] && lookup_pass[k][g*GROUP+:GROUP] != '0) begin
+          bypass_group_check[g] = 1'b1;
+        end
+      end
+    end
   end
 
   assign next_head_check = (head_now & ~alloc_onehot) | pass_onehot |
@@ -598,13 +623,25 @@ module crl_read_tracker
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_bypass_lookup[k] |-> i_lookup_index[k] == i_data_tracker);
   end
+  a_arrival_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      i_arrival_lookup
+  ) && i_data_valid == (i_arrival_lookup != '0));
+  for (genvar k = 0; k < LOOKUPS; k++) begin : g_arrival_checks
+    a_arrival_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_arrival_lookup[k] |-> i_lookup_index[k] == i_data_tracker);
+  end
+  a_arrival_successor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_data_valid |-> arrival_pass_check == data_pass);
   a_bypass_successor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_data_bypass |-> data_pass == (linked_r[i_data_tracker] ?
           entry_mask_t'(1) << next_r[i_data_tracker] : '0));
   a_bypass_head_groups :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      bypass_head_nxt == (i_data_bypass ? next_group_check : '0));
+      bypass_group_check == (i_data_bypass ? next_group_check : '0));
   a_bypass_late_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_data_bypass |=> head_now == $past(
       next_head_check

@@ -2,7 +2,7 @@
 // Every access takes one setup and one access cycle with no wait state. The address is
 // decoded in the setup cycle, where read data and the error response are registered, and a
 // write lands at the end of the access cycle. Statistics events are registered once before
-// they reach the counters, and each counter kind shares one incrementer over the partitions.
+// they reach the counters, and every counter has its own incrementer.
 module crl_regs
   import crl_pkg::*;
 #(
@@ -152,6 +152,7 @@ module crl_regs
   logic                               addr_valid;
   logic                               addr_writable;
   logic             [     WORD_W-1:0] read_value;
+  logic             [     WORD_W-1:0] merge_value_r;
   logic             [     WORD_W-1:0] write_mask;
   logic             [     WORD_W-1:0] write_word;
   logic                               global_write;
@@ -210,7 +211,8 @@ module crl_regs
   logic             [COUNT_KINDS-1:0] stat_kinds;
   logic                               counter_clear;
   logic             [    COUNT_W-1:0] count_r         [COUNT_KINDS] [PARTS];
-  logic             [    COUNT_W-1:0] count_next      [COUNT_KINDS];
+  logic             [    COUNT_W-1:0] count_next      [COUNT_KINDS] [PARTS];
+  logic             [      PARTS-1:0] count_enable    [COUNT_KINDS];
 
   // Address decode
   assign region = i_apb_paddr[11:9];
@@ -375,15 +377,24 @@ module crl_regs
   end
 
   // No access completes while the register file is in reset
-  assign o_apb_pready = i_rst_n;
-  assign o_apb_prdata = prdata_r;
+  assign o_apb_pready  = i_rst_n;
+  assign o_apb_prdata  = prdata_r;
   assign o_apb_pslverr = pslverr_r;
 
   // Write data merged under the byte strobes
+  // The old value is taken in the setup phase, so the write enables of the access phase do
+  // not wait for the read mux. Only APB writes change the merged registers, so the value
+  // cannot move between the two phases.
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      merge_value_r <= read_value;
+    end
+  end
+
   assign write_mask = {
     {8{i_apb_pstrb[3]}}, {8{i_apb_pstrb[2]}}, {8{i_apb_pstrb[1]}}, {8{i_apb_pstrb[0]}}
   };
-  assign write_word = (read_value & ~write_mask) | (i_apb_pwdata & write_mask);
+  assign write_word = (merge_value_r & ~write_mask) | (i_apb_pwdata & write_mask);
 
   // Global registers
   assign global_write = write_access && region == REGION_GLOBAL && !maint_sel;
@@ -581,9 +592,14 @@ module crl_regs
     end
   end
 
+  // Every counter increments in parallel with the event decode, so no partition mux sits in
+  // front of a 32-bit carry chain
   always_comb begin
     for (int kind = 0; kind < COUNT_KINDS; kind++) begin
-      count_next[kind] = count_r[kind][stat_r.part] + COUNT_W'(1);
+      for (int part = 0; part < PARTS; part++) begin
+        count_enable[kind][part] = stat_r.valid && stat_kinds[kind] && (stat_r.part == part_t'(part));
+        count_next[kind][part] = count_r[kind][part] + COUNT_W'(1);
+      end
     end
   end
 
@@ -595,10 +611,12 @@ module crl_regs
           count_r[kind][part] <= '0;
         end
       end
-    end else if (stat_r.valid) begin
+    end else begin
       for (int kind = 0; kind < COUNT_KINDS; kind++) begin
-        if (stat_kinds[kind]) begin
-          count_r[kind][stat_r.part] <= count_next[kind];
+        for (int part = 0; part < PARTS; part++) begin
+          if (count_enable[kind][part]) begin
+            count_r[kind][part] <= count_next[kind][part];
+          end
         end
       end
     end

@@ -19,16 +19,19 @@ module crl_responses
     input logic         i_prefetch_ack_valid,
     input tracker_idx_t i_prefetch_ack,
 
-    // Read data sources
-    input  logic       i_bank_valid,
-    input  read_data_t i_bank,
-    output logic       o_bank_ready,
-    input  logic       i_fill_valid,
-    input  read_data_t i_fill,
-    output logic       o_fill_ready,
-    input  logic       i_wbb_valid,
-    input  read_data_t i_wbb,
-    output logic       o_wbb_ready,
+    // Read data sources. The tracker index offered by every bank and the bank picked are
+    // looked up ahead of the bank pick.
+    input  logic                     i_bank_valid,
+    input  read_data_t               i_bank,
+    output logic                     o_bank_ready,
+    input  tracker_idx_t             i_bank_trackers[BANKS],
+    input  logic         [BANKS-1:0] i_bank_picked,
+    input  logic                     i_fill_valid,
+    input  read_data_t               i_fill,
+    output logic                     o_fill_ready,
+    input  logic                     i_wbb_valid,
+    input  read_data_t               i_wbb,
+    output logic                     o_wbb_ready,
 
     // Upstream read data
     output logic                o_s_rvalid,
@@ -40,20 +43,22 @@ module crl_responses
 );
 
   localparam int unsigned SOURCES = 3;
+  localparam int unsigned LOOKUPS = BANKS + 2;
+  localparam int unsigned FILL_LOOKUP = BANKS;
+  localparam int unsigned WBB_LOOKUP = BANKS + 1;
   localparam int unsigned SKID_DEPTH = 2;
   localparam int unsigned PATH_DEPTH = 1 + SKID_DEPTH;
   localparam int unsigned PATH_W = $clog2(PATH_DEPTH + 1);
 
   // Source pick
-  logic         [SOURCES-1:0] source_valid;
-  logic         [SOURCES-1:0] source_upper_r;
-  logic         [SOURCES-1:0] source_first;
-  logic         [SOURCES-1:0] source_first_upper;
-  logic         [SOURCES-1:0] source_grant;
-  read_data_t                 source_data        [SOURCES];
-  tracker_idx_t               source_tracker     [SOURCES];
-  read_data_t                 arrival;
-  logic                       arrival_valid;
+  logic       [SOURCES-1:0] source_valid;
+  logic       [SOURCES-1:0] source_upper_r;
+  logic       [SOURCES-1:0] source_first;
+  logic       [SOURCES-1:0] source_first_upper;
+  logic       [SOURCES-1:0] source_grant;
+  read_data_t               source_data        [SOURCES];
+  read_data_t               arrival;
+  logic                     arrival_valid;
 
   assign source_valid   = {i_wbb_valid, i_fill_valid, i_bank_valid};
   assign source_data[0] = i_bank;
@@ -72,7 +77,6 @@ module crl_responses
 
     arrival = '0;
     for (int s = 0; s < SOURCES; s++) begin
-      source_tracker[s] = source_data[s].tracker;
       arrival |= source_grant[s] ? source_data[s] : '0;
     end
   end
@@ -108,10 +112,12 @@ module crl_responses
   logic         [ PATH_W-1:0] path_count_r;
   logic                       bypass_room;
   logic                       bypass;
-  logic         [SOURCES-1:0] bypass_lookup;
-  logic         [SOURCES-1:0] lookup_head;
-  axi_id_t                    lookup_id       [   SOURCES];
-  part_t                      lookup_part     [   SOURCES];
+  tracker_idx_t               lookup_index    [   LOOKUPS];
+  logic         [LOOKUPS-1:0] arrival_lookup;
+  logic         [LOOKUPS-1:0] bypass_lookup;
+  logic         [LOOKUPS-1:0] lookup_head;
+  axi_id_t                    lookup_id       [   LOOKUPS];
+  part_t                      lookup_part     [   LOOKUPS];
   axi_id_t                    data_id;
   part_t                      data_part;
   logic                       issue_enable;
@@ -129,21 +135,31 @@ module crl_responses
   assign issue_enable = (path_count_r < PATH_W'(PATH_DEPTH));
   assign bypass_room  = !path_inflight_r && (path_count_r < PATH_W'(PATH_DEPTH - 1));
 
-  // The chain state of every source is looked up before the pick, so that the bypass
-  // decision waits for the pick only at its last gate.
+  // The chain state of every source, and of every bank's line, is looked up before the
+  // source and bank picks, so that the bypass decision waits for the picks only at its last
+  // gates. The bank pick drives the wide data mux and comes too late for the lookup.
   always_comb begin
-    data_id   = '0;
+    for (int b = 0; b < BANKS; b++) lookup_index[b] = i_bank_trackers[b];
+    lookup_index[FILL_LOOKUP] = i_fill.tracker;
+    lookup_index[WBB_LOOKUP] = i_wbb.tracker;
+
+    arrival_lookup = '0;
+    arrival_lookup[BANKS-1:0] = source_grant[0] ? i_bank_picked : '0;
+    arrival_lookup[FILL_LOOKUP] = source_grant[1];
+    arrival_lookup[WBB_LOOKUP] = source_grant[2];
+
+    data_id = '0;
     data_part = '0;
-    for (int s = 0; s < SOURCES; s++) begin
-      data_id |= source_grant[s] ? lookup_id[s] : '0;
-      data_part |= source_grant[s] ? lookup_part[s] : '0;
+    for (int k = 0; k < LOOKUPS; k++) begin
+      data_id |= arrival_lookup[k] ? lookup_id[k] : '0;
+      data_part |= arrival_lookup[k] ? lookup_part[k] : '0;
     end
-    bypass_lookup = bypass_room ? source_grant & lookup_head : '0;
+    bypass_lookup = bypass_room ? arrival_lookup & lookup_head : '0;
     bypass = bypass_lookup != '0;
   end
 
   crl_read_tracker #(
-      .LOOKUPS(SOURCES)
+      .LOOKUPS(LOOKUPS)
   ) u_tracker (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -151,7 +167,8 @@ module crl_responses
       .i_alloc             (i_alloc),
       .o_free_index        (o_free_index),
       .o_part_ok           (o_part_ok),
-      .i_lookup_index      (source_tracker),
+      .i_lookup_index      (lookup_index),
+      .i_arrival_lookup    (arrival_lookup),
       .o_lookup_head       (lookup_head),
       .o_lookup_id         (lookup_id),
       .o_lookup_part       (lookup_part),
@@ -237,11 +254,22 @@ module crl_responses
   end
 
   // R register and skid buffer
+  // The counts are worked out for a pushed beat and for none, and the bypass decision, which
+  // comes last, only selects.
+  logic              skid_take;
+  logic [       1:0] skid_count_push;
+  logic [       1:0] skid_count_hold;
+  logic [PATH_W-1:0] path_count_base;
+
   always_comb begin
-    pop       = out_valid_r && i_s_rready;
-    out_load  = !out_valid_r || pop;
-    skid_pop  = out_load && (skid_count_r != '0);
-    skid_push = push_valid && !(out_load && (skid_count_r == '0));
+    pop             = out_valid_r && i_s_rready;
+    out_load        = !out_valid_r || pop;
+    skid_pop        = out_load && (skid_count_r != '0);
+    skid_take       = !(out_load && (skid_count_r == '0));
+    skid_push       = push_valid && skid_take;
+    skid_count_push = skid_count_r + 2'(skid_take) - 2'(skid_pop);
+    skid_count_hold = skid_count_r - 2'(skid_pop);
+    path_count_base = path_count_r + PATH_W'(issue_valid) - PATH_W'(pop);
   end
 
   assign free_valid = pop && out_r.last;
@@ -257,8 +285,8 @@ module crl_responses
       if (out_load) out_valid_r <= skid_pop || push_valid;
       if (skid_pop) skid_read_r <= !skid_read_r;
       if (skid_push) skid_write_r <= !skid_write_r;
-      skid_count_r <= skid_count_r + 2'(skid_push) - 2'(skid_pop);
-      path_count_r <= path_count_r + PATH_W'(issue_valid) + PATH_W'(bypass) - PATH_W'(pop);
+      skid_count_r <= push_valid ? skid_count_push : skid_count_hold;
+      path_count_r <= bypass ? path_count_base + 1'b1 : path_count_base;
     end
   end
 
@@ -307,6 +335,13 @@ module crl_responses
   a_skid_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       skid_push |-> skid_count_r < 2'(SKID_DEPTH) || skid_pop);
+  a_bank_picked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bank_valid |-> $onehot(i_bank_picked));
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_checks
+    a_bank_tracker :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_bank_valid && i_bank_picked[b] |-> i_bank_trackers[b] == i_bank.tracker);
+  end
   a_bypass_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass |-> !path_inflight_r);
 `endif

@@ -7,7 +7,6 @@ module crl_tag_choice
   import crl_pkg::*;
 #(
     parameter int unsigned SETS = 2048,
-    parameter bit JOIN_EN = 1'b1,
     parameter bit PREDICTOR_EN = 1'b1,
     localparam int unsigned SET_W = $clog2(SETS),
     localparam int unsigned TAG_W = LINE_ADDR_W - SET_W,
@@ -15,9 +14,11 @@ module crl_tag_choice
 ) (
     input logic i_valid,
 
+    // Allocation settings of the op, registered in T1
+    input alloc_setting_t i_alloc,
+
     // verilator lint_off UNUSEDSIGNAL
-    // Only the allocation fields of the configuration and the op are read
-    input config_t   i_config,
+    // Only the line of the op is read
     input issue_op_t i_op,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -56,15 +57,16 @@ module crl_tag_choice
   way_mask_t             join_lines;
   way_mask_t             own_lines;
   way_mask_t             masked;
+  logic                  alloc_at_max;
 
   // Join partition
-  assign join_active = JOIN_EN && i_config.join_enable;
-  assign join_build  = join_active && i_op.join_build;
-  assign join_ways   = join_active ? i_config.way_mask[i_config.join_part] : '0;
+  assign join_active = i_alloc.join_active;
+  assign join_build  = i_alloc.join_build;
+  assign join_ways   = i_alloc.join_ways;
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      join_lines[way] = join_active && valid_ways[way] && (owners[way] == i_config.join_part);
+      join_lines[way] = join_active && valid_ways[way] && i_alloc.join_one_hot[owners[way]];
     end
   end
 
@@ -101,27 +103,24 @@ module crl_tag_choice
   assign o_choice.victim_line = line_addr_t'({victim_tag, i_op.line[SET_W-1:0]});
 
   // Allocating partition
-  assign alloc_part = alloc_part_of(i_op, i_config, JOIN_EN);
+  assign alloc_part = i_alloc.part;
   assign o_choice.alloc_part = alloc_part;
 
-  always_comb begin
-    for (int part = 0; part < PARTS; part++) begin
-      o_alloc_one_hot[part] = (alloc_part == part_t'(part));
-    end
-  end
+  assign o_alloc_one_hot = i_alloc.part_one_hot;
+  assign alloc_at_max = (i_at_max & i_alloc.part_one_hot) != '0;
 
   // Allowed ways
   // A join build allocates only in the join ways, which are the join partition's own mask,
   // and no allocation replaces a join line.
-  assign masked = i_config.way_mask[alloc_part] & ~join_lines & (join_build ? '1 : ~join_ways);
+  assign masked = i_alloc.ways & ~join_lines;
 
   always_comb begin
     o_guard_parts = '0;
     for (int way = 0; way < WAYS; way++) begin
-      own_lines[way] = valid_ways[way] && (owners[way] == alloc_part);
+      own_lines[way] = valid_ways[way] && i_alloc.part_one_hot[owners[way]];
       allowed[way] = masked[way] &&
           !(valid_ways[way] && !own_lines[way] && i_protected[owners[way]]) &&
-          (!i_at_max[alloc_part] || own_lines[way]);
+          (!alloc_at_max || own_lines[way]);
       if (masked[way] && !i_pending[way] && valid_ways[way] && !own_lines[way]) begin
         o_guard_parts[owners[way]] = 1'b1;
       end

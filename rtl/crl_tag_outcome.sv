@@ -255,8 +255,8 @@ module crl_tag_outcome
     // Miss, or a full-line write overtaking a WBB entry. The victim and the aged word were
     // chosen in T2, so any change since then that could alter them sends the op round again.
     if (try_allocate) begin
-      if (i_limits_unsure || (i_choice.allowed_any &&
-                              (i_state_ahead || i_limits_moved || i_config_changed))) begin
+      if (i_limits_unsure || i_config_changed ||
+          (i_choice.allowed_any && (i_state_ahead || i_limits_moved))) begin
         replay = 1'b1;
       end else if (!i_choice.allowed_any) begin
         if (is_prefetch) begin

@@ -333,6 +333,35 @@ module crl_tag_pipe
 
   assign t1_set = set_of(t1_op_r.line);
 
+  // T1: allocation settings of the op
+  // The partition and its way mask are taken from the settings here and registered, so the
+  // register file's fan-out stays out of the T2 victim choice. T2 then works from settings one
+  // cycle old, as old as the limit flags, and the two-cycle replay window of a register write
+  // covers both.
+  part_t          t1_alloc_part;
+  way_mask_t      t1_alloc_ways;
+  logic           t1_join_active;
+  way_mask_t      t1_join_ways;
+  alloc_setting_t t2_alloc_r;
+
+  assign t1_alloc_part = alloc_part_of(t1_op_r, i_config, JOIN_EN);
+  assign t1_join_active = JOIN_EN && i_config.join_enable;
+  assign t1_join_ways = t1_join_active ? i_config.way_mask[i_config.join_part] : '0;
+  assign t1_alloc_ways  = i_config.way_mask[t1_alloc_part] &
+      ((t1_join_active && t1_op_r.join_build) ? '1 : ~t1_join_ways);
+
+  always_ff @(posedge i_clk) begin
+    if (t1_valid_r) begin
+      t2_alloc_r.part         <= t1_alloc_part;
+      t2_alloc_r.part_one_hot <= PARTS'(1) << t1_alloc_part;
+      t2_alloc_r.ways         <= t1_alloc_ways;
+      t2_alloc_r.join_active  <= t1_join_active;
+      t2_alloc_r.join_build   <= t1_join_active && t1_op_r.join_build;
+      t2_alloc_r.join_one_hot <= PARTS'(1) << i_config.join_part;
+      t2_alloc_r.join_ways    <= t1_join_ways;
+    end
+  end
+
   // T1 to T2: RAM outputs, with the newest state word
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -397,11 +426,10 @@ module crl_tag_pipe
 
   crl_tag_choice #(
       .SETS        (SETS),
-      .JOIN_EN     (JOIN_EN),
       .PREDICTOR_EN(PREDICTOR_EN)
   ) u_choice (
       .i_valid        (t2_valid_r && !t2_internal_r && !t2_maint_r),
-      .i_config       (i_config),
+      .i_alloc        (t2_alloc_r),
       .i_op           (t2_op_r),
       .i_tag_words    (t2_tag_words_r),
       .i_state        (t2_state),

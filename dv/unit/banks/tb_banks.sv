@@ -28,6 +28,8 @@ module tb_banks;
   logic                          rdata_valid;
   read_data_t                    rdata;
   logic                          rdata_ready;
+  tracker_idx_t                  rdata_tracker[     BANKS];
+  logic         [     BANKS-1:0] rdata_picked;
 
   crl_data_banks #(
       .SETS(SETS)
@@ -48,7 +50,9 @@ module tb_banks;
       .i_victim_ready (victim_ready),
       .o_rdata_valid  (rdata_valid),
       .o_rdata        (rdata),
-      .i_rdata_ready  (rdata_ready)
+      .i_rdata_ready  (rdata_ready),
+      .o_rdata_tracker(rdata_tracker),
+      .o_rdata_picked (rdata_picked)
   );
 
   // Reference model. Each bank runs its requests in order, so a request sees the line as
@@ -248,6 +252,8 @@ module tb_banks;
               pending[b][i].read = 1'b0;
               found = 1'b1;
               reads++;
+              check(rdata_picked == BANKS'(1) << b && rdata_tracker[b] == rdata.tracker, $sformatf(
+                    "read line of bank %0d shown as picked %b", b, rdata_picked));
             end
             break;
           end

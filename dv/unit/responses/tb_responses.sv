@@ -21,6 +21,8 @@ module tb_responses;
   logic           [SOURCES-1:0] src_valid;
   read_data_t                   src_data           [SOURCES];
   logic           [SOURCES-1:0] src_ready;
+  tracker_idx_t                 bank_trackers      [  BANKS];
+  logic           [  BANKS-1:0] bank_picked;
   logic                         rvalid;
   logic                         rready;
   axi_id_t                      rid;
@@ -40,6 +42,8 @@ module tb_responses;
       .i_bank_valid        (src_valid[0]),
       .i_bank              (src_data[0]),
       .o_bank_ready        (src_ready[0]),
+      .i_bank_trackers     (bank_trackers),
+      .i_bank_picked       (bank_picked),
       .i_fill_valid        (src_valid[1]),
       .i_fill              (src_data[1]),
       .o_fill_ready        (src_ready[1]),
@@ -53,6 +57,16 @@ module tb_responses;
       .o_s_rresp           (rresp),
       .o_s_rlast           (rlast)
   );
+
+  // Bank lines
+  // The offered line sits in a bank that follows from its tracker index, so it holds while the
+  // line waits, and the other banks offer other indices.
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_picked[b] = src_valid[0] && (src_data[0].tracker[1:0] == 2'(b));
+      bank_trackers[b] = bank_picked[b] ? src_data[0].tracker : src_data[0].tracker ^ tracker_idx_t'(b + 1);
+    end
+  end
 
   // Reference model
   bit                                   m_valid             [TRACKERS];
