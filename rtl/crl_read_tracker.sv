@@ -7,6 +7,7 @@ module crl_read_tracker
   import crl_pkg::*;
 #(
     parameter int unsigned LOOKUPS = BANKS + 2,
+    parameter int unsigned BANK_LOOKUPS = BANKS,
     parameter int unsigned ENTRIES = TRACKERS
 ) (
     input logic i_clk,
@@ -18,12 +19,14 @@ module crl_read_tracker
     output tracker_idx_t               o_free_index,
     output logic           [PARTS-1:0] o_part_ok,
 
-    // Chain state of the lines the sources offer, and the lookup of the line taken
-    input  tracker_idx_t               i_lookup_index  [LOOKUPS],
-    input  logic         [LOOKUPS-1:0] i_arrival_lookup,
-    output logic         [LOOKUPS-1:0] o_lookup_head,
-    output axi_id_t                    o_lookup_id     [LOOKUPS],
-    output part_t                      o_lookup_part   [LOOKUPS],
+    // Chain state of the lines the sources offer, the bank picked and the lookup of the line
+    // taken. The first BANK_LOOKUPS lookups are the lines of the banks.
+    input  tracker_idx_t                    i_lookup_index  [LOOKUPS],
+    input  logic         [BANK_LOOKUPS-1:0] i_bank_picked,
+    input  logic         [     LOOKUPS-1:0] i_arrival_lookup,
+    output logic         [     LOOKUPS-1:0] o_lookup_head,
+    output axi_id_t                         o_lookup_id     [LOOKUPS],
+    output part_t                           o_lookup_part   [LOOKUPS],
 
     // Data and prefetch completion
     input logic                       i_data_valid,
@@ -56,6 +59,7 @@ module crl_read_tracker
   localparam int unsigned GROUP = (ENTRIES < 8) ? ENTRIES : 8;
   localparam int unsigned GROUPS = ENTRIES / GROUP;
   localparam int unsigned COMPARE_W = (COUNT_W > UNMET_SUM_W) ? COUNT_W : UNMET_SUM_W;
+  localparam int unsigned SOURCES = LOOKUPS - BANK_LOOKUPS + 1;
 
   typedef logic [ENTRIES-1:0] entry_mask_t;
 
@@ -248,26 +252,29 @@ module crl_read_tracker
   // as with an immediate update. The group registers differ in their inputs, so synthesis
   // keeps them apart and no register drives more than 8 entries.
   // The successors of the line of every source are registered as they are, one mask per
-  // lookup, and the group registers of each lookup say which of them took the bypass, so the
-  // decision never selects among the 128-bit masks. A new read that links behind the bypassed
-  // tail takes its head through new_head_r.
+  // source, and the group registers of each source say which of them took the bypass, so the
+  // decision never selects among the 128-bit masks. Only the bank pick, which comes earlier,
+  // selects the successors of the picked bank's line. A new read that links behind the
+  // bypassed tail takes its head through new_head_r.
   entry_mask_t               bypass_entry_r;
-  entry_mask_t               bypass_next_r       [LOOKUPS];
+  entry_mask_t               bypass_next_r       [SOURCES];
   entry_mask_t               new_entry_r;
   logic        [ GROUPS-1:0] bypass_issued_r;
-  logic        [ GROUPS-1:0] bypass_head_r       [LOOKUPS];
+  logic        [ GROUPS-1:0] bypass_head_r       [SOURCES];
   logic        [ GROUPS-1:0] new_head_r;
   logic        [ GROUPS-1:0] data_group;
   logic        [ GROUPS-1:0] free_group;
   entry_mask_t               lookup_pass         [LOOKUPS];
   logic        [LOOKUPS-1:0] tail_lookup;
   logic                      alloc_behind_bypass;
+  entry_mask_t               source_pass         [SOURCES];
+  logic        [SOURCES-1:0] source_bypass;
   entry_mask_t               bypass_head;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       bypass_head[e] = 1'b0;
-      for (int k = 0; k < LOOKUPS; k++) begin
+      for (int k = 0; k < SOURCES; k++) begin
         bypass_head[e] |= bypass_head_r[k][e/GROUP] && bypass_next_r[k][e];
       end
       head_now[e]   = head_r[e] || bypass_head[e] || (new_head_r[e/GROUP] && new_entry_r[e]);
@@ -283,7 +290,7 @@ module crl_read_tracker
     end
   end
 
-  // Successors of the line of every source
+  // Successors of the line of every lookup, and of every source
   always_comb begin
     for (int k = 0; k < LOOKUPS; k++) begin
       for (int e = 0; e < ENTRIES; e++) begin
@@ -292,19 +299,30 @@ module crl_read_tracker
       tail_lookup[k] = (tail_hit & lookup_onehot[k]) != '0;
     end
     alloc_behind_bypass = (i_bypass_lookup & tail_lookup) != '0;
+
+    source_pass[0] = '0;
+    source_bypass[0] = 1'b0;
+    for (int k = 0; k < BANK_LOOKUPS; k++) begin
+      source_pass[0] |= i_bank_picked[k] ? lookup_pass[k] : '0;
+      source_bypass[0] |= i_bypass_lookup[k];
+    end
+    for (int k = BANK_LOOKUPS; k < LOOKUPS; k++) begin
+      source_pass[k-BANK_LOOKUPS+1]   = lookup_pass[k];
+      source_bypass[k-BANK_LOOKUPS+1] = i_bypass_lookup[k];
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bypass_issued_r <= '0;
       new_head_r      <= '0;
-      for (int k = 0; k < LOOKUPS; k++) bypass_head_r[k] <= '0;
+      for (int k = 0; k < SOURCES; k++) bypass_head_r[k] <= '0;
     end else begin
       bypass_issued_r <= i_data_bypass ? data_group : '0;
       new_head_r <= (i_alloc_valid && (!alloc_link || alloc_behind_bypass)) ? free_group : '0;
-      for (int k = 0; k < LOOKUPS; k++) begin
+      for (int k = 0; k < SOURCES; k++) begin
         for (int g = 0; g < GROUPS; g++) begin
-          bypass_head_r[k][g] <= i_bypass_lookup[k] && (lookup_pass[k][g*GROUP+:GROUP] != '0);
+          bypass_head_r[k][g] <= source_bypass[k] && (source_pass[k][g*GROUP+:GROUP] != '0);
         end
       end
     end
@@ -312,7 +330,7 @@ module crl_read_tracker
 
   always_ff @(posedge i_clk) begin
     bypass_entry_r <= data_onehot;
-    bypass_next_r  <= lookup_pass;
+    bypass_next_r  <= source_pass;
     new_entry_r    <= free_onehot;
   end
 
@@ -623,6 +641,9 @@ module crl_read_tracker
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_bypass_lookup[k] |-> i_lookup_index[k] == i_data_tracker);
   end
+  a_bypass_bank_picked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_bypass_lookup[BANK_LOOKUPS-1:0] & ~i_bank_picked) == '0);
   a_arrival_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       i_arrival_lookup

@@ -168,6 +168,7 @@ module crl_responses
       .o_free_index        (o_free_index),
       .o_part_ok           (o_part_ok),
       .i_lookup_index      (lookup_index),
+      .i_bank_picked       (i_bank_picked),
       .i_arrival_lookup    (arrival_lookup),
       .o_lookup_head       (lookup_head),
       .o_lookup_id         (lookup_id),

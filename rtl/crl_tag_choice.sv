@@ -14,8 +14,12 @@ module crl_tag_choice
 ) (
     input logic i_valid,
 
-    // Allocation settings of the op, registered in T1
-    input alloc_setting_t i_alloc,
+    // Allocation settings of the op and the owners of the set's lines, registered in T1. A
+    // line owner is one-hot, and zero for an invalid way.
+    input alloc_setting_t             i_alloc,
+    input logic           [PARTS-1:0] i_line_owners[WAYS],
+    input way_mask_t                  i_own_lines,
+    input way_mask_t                  i_join_lines,
 
     // verilator lint_off UNUSEDSIGNAL
     // Only the line of the op is read
@@ -56,6 +60,7 @@ module crl_tag_choice
   way_mask_t             join_ways;
   way_mask_t             join_lines;
   way_mask_t             own_lines;
+  way_mask_t             other_lines;
   way_mask_t             masked;
   logic                  alloc_at_max;
 
@@ -63,12 +68,8 @@ module crl_tag_choice
   assign join_active = i_alloc.join_active;
   assign join_build  = i_alloc.join_build;
   assign join_ways   = i_alloc.join_ways;
-
-  always_comb begin
-    for (int way = 0; way < WAYS; way++) begin
-      join_lines[way] = join_active && valid_ways[way] && i_alloc.join_one_hot[owners[way]];
-    end
-  end
+  assign join_lines  = i_join_lines;
+  assign own_lines   = i_own_lines;
 
   // Way compare and the fields of the hit and victim ways
   crl_tag_ways #(
@@ -117,12 +118,12 @@ module crl_tag_choice
   always_comb begin
     o_guard_parts = '0;
     for (int way = 0; way < WAYS; way++) begin
-      own_lines[way] = valid_ways[way] && i_alloc.part_one_hot[owners[way]];
+      other_lines[way] = valid_ways[way] && !own_lines[way];
       allowed[way] = masked[way] &&
-          !(valid_ways[way] && !own_lines[way] && i_protected[owners[way]]) &&
+          !(other_lines[way] && ((i_line_owners[way] & i_protected) != '0)) &&
           (!alloc_at_max || own_lines[way]);
-      if (masked[way] && !i_pending[way] && valid_ways[way] && !own_lines[way]) begin
-        o_guard_parts[owners[way]] = 1'b1;
+      if (masked[way] && !i_pending[way] && other_lines[way]) begin
+        o_guard_parts |= i_line_owners[way];
       end
     end
   end
@@ -147,6 +148,22 @@ module crl_tag_choice
   // Assertions
   a_join_ways_only_for_builds :
   assert final (!i_valid || join_build || ((o_candidates & join_ways) == '0));
+
+  // The line flags registered in T1 agree with the words of T2
+  way_mask_t own_check;
+  way_mask_t join_check;
+  way_mask_t owner_check;
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      own_check[way]   = valid_ways[way] && (owners[way] == alloc_part);
+      join_check[way]  = join_active && valid_ways[way] && i_alloc.join_one_hot[owners[way]];
+      owner_check[way] = i_line_owners[way] == (valid_ways[way] ? PARTS'(1) << owners[way] : '0);
+    end
+  end
+
+  a_line_flags :
+  assert final (!i_valid || (own_lines == own_check && join_lines == join_check && owner_check == '1));
 
   a_no_join_line_candidate :
   assert final (!i_valid || ((o_candidates & join_lines) == '0));

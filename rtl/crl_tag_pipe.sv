@@ -350,6 +350,24 @@ module crl_tag_pipe
   assign t1_alloc_ways  = i_config.way_mask[t1_alloc_part] &
       ((t1_join_active && t1_op_r.join_build) ? '1 : ~t1_join_ways);
 
+  // Owners of the set's lines, one-hot and zero for an invalid way, and the lines of the
+  // allocating and join partitions
+  logic      [PARTS-1:0] t1_line_owners  [WAYS];
+  way_mask_t             t1_own_lines;
+  way_mask_t             t1_join_lines;
+  logic      [PARTS-1:0] t2_line_owners_r[WAYS];
+  way_mask_t             t2_own_lines_r;
+  way_mask_t             t2_join_lines_r;
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      t1_line_owners[way] = ram_tag_words[way][TAG_W] ?
+          PARTS'(1) << ram_tag_words[way][TAG_W+1+:PART_W] : '0;
+      t1_own_lines[way] = t1_line_owners[way][t1_alloc_part];
+      t1_join_lines[way] = t1_join_active && t1_line_owners[way][i_config.join_part];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (t1_valid_r) begin
       t2_alloc_r.part         <= t1_alloc_part;
@@ -359,6 +377,9 @@ module crl_tag_pipe
       t2_alloc_r.join_build   <= t1_join_active && t1_op_r.join_build;
       t2_alloc_r.join_one_hot <= PARTS'(1) << i_config.join_part;
       t2_alloc_r.join_ways    <= t1_join_ways;
+      t2_line_owners_r        <= t1_line_owners;
+      t2_own_lines_r          <= t1_own_lines;
+      t2_join_lines_r         <= t1_join_lines;
     end
   end
 
@@ -430,6 +451,9 @@ module crl_tag_pipe
   ) u_choice (
       .i_valid        (t2_valid_r && !t2_internal_r && !t2_maint_r),
       .i_alloc        (t2_alloc_r),
+      .i_line_owners  (t2_line_owners_r),
+      .i_own_lines    (t2_own_lines_r),
+      .i_join_lines   (t2_join_lines_r),
       .i_op           (t2_op_r),
       .i_tag_words    (t2_tag_words_r),
       .i_state        (t2_state),

@@ -57,7 +57,7 @@ The assertion ``a_fill_after_older_access`` checks this in the bank. A fill writ
 Outputs
 ~~~~~~~
 
-``o_victim`` and ``o_rdata`` each carry one line per cycle over the four banks, picked in round-robin order. Once a bank's line is offered, the pick stays on that bank until the line is taken, so the valid signal and payload stay stable.
+``o_victim`` and ``o_rdata`` each carry one line per cycle over the four banks, picked in round-robin order. Once a bank's line is offered, the pick stays on that bank until the line is taken, so the valid signal and payload stay stable. The pick drives the 512-bit line mux, so its select comes late, and the tracker indices of all four banks' lines go out beside the picked line for the responses to look up before the pick is known.
 
 .. list-table:: Ports of crl_data_banks
    :header-rows: 1
@@ -84,6 +84,9 @@ Outputs
    * - ``o_rdata_valid``, ``o_rdata``, ``i_rdata_ready``
      - out, out, in
      - Read lines to the responses
+   * - ``o_rdata_tracker[3:0]``, ``o_rdata_picked[3:0]``
+     - out
+     - Tracker index of every bank's read line, and the bank picked (one-hot), which the responses look up ahead of the pick
 
 Assertions
 ~~~~~~~~~~
@@ -93,7 +96,7 @@ The modules check that a request is pushed only into a bank with space, that the
 Unit test
 ~~~~~~~~~
 
-The testbench in ``dv/unit/banks`` runs ``crl_data_banks`` with 256 sets in Verilator against an in-order model of every bank. The model applies each request to its word when the request is pushed and each fill write when it is accepted, and it checks every victim and read line by entry or tracker and data, every marker against the oldest marker request of its bank, and that no marker comes before the lines of an earlier request. Run ``make test`` there. It prints one line per test and ends with the pass and fail counts.
+The testbench in ``dv/unit/banks`` runs ``crl_data_banks`` with 256 sets in Verilator against an in-order model of every bank. The model applies each request to its word when the request is pushed and each fill write when it is accepted, and it checks every victim and read line by entry or tracker and data, that a read line is shown as picked from its own bank with its tracker index there, every marker against the oldest marker request of its bank, and that no marker comes before the lines of an earlier request. Run ``make test`` there. It prints one line per test and ends with the pass and fail counts.
 
 .. list-table::
    :header-rows: 1

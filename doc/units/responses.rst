@@ -27,7 +27,7 @@ Only a chain head may issue. We hand the head on when the last beat of the old h
 
 The entries do not point to their successors. Every linked entry keeps the index of its predecessor, and when a head leaves its chain each entry compares that index with the old head, so the hand-over passes no 128-way mux. For a bypass the compare is made with the tracker index of the picked line. The issue updates (``issued_r``, ``last_r``, ``beats_r``) are taken per entry from the one-hot pick, so no flag of the picked entry is reduced before they are written.
 
-The bypass decision and the link of a new read are settled late in the cycle, too late to reach the head and issued bits of all 128 entries through a fan-out tree. We therefore apply them a cycle late. The entry of the offered line, its successor mask (including a new read that links behind it in the same cycle) and the lowest free entry are registered in every cycle without waiting for the decision, and the decision itself and the new read's head bit each load one register per group of eight entries, set for the groups that their masks touch. The groups of the successor are found for the line of every source, like the head bit, so that the pick only selects among three results. In the next cycle ``head_now`` and ``issued_now`` merge these registers into ``head_r`` and ``issued_r``, and every reader (issue pick, hand-over compares, chain tail and head lookup) uses the merged bits, so the behaviour is that of an immediate update. The merged bits are written back into ``head_r`` and ``issued_r`` at the end of that cycle.
+The bypass decision and the link of a new read are settled late in the cycle, too late to reach the head and issued bits of all 128 entries through a fan-out tree. We therefore apply them a cycle late. The entry of the offered line, the successor mask of the line of every lookup (see Read data) and the lowest free entry are registered in every cycle without waiting for the decision. The decision loads one register per group of eight entries for each lookup, set for the groups that its successor mask touches, so it only gates 16 register inputs per lookup and never selects among the 128-bit masks. The new read's head bit also loads one register per group. A new read that links behind a tail taking the bypass in the same cycle gets its head through that register, as if it had found no tail. In the next cycle ``head_now`` and ``issued_now`` merge these registers into ``head_r`` and ``issued_r``, and every reader (issue pick, hand-over compares, chain tail and head lookup) uses the merged bits, so the behaviour is that of an immediate update. The merged bits are written back into ``head_r`` and ``issued_r`` at the end of that cycle.
 
 The allocation limits below are also registered ahead. Because the allocation and the release come late in the cycle, every count and compare is worked out for each step it can take (up, down or none, and a net step of -2 to +2 for the free count against the unmet sum), and the events only select among the results. The allocation comes last, from the AR user bits through the ingress acceptance, so the flags are worked out for both of its values and the allocation only selects one of the two.
 
@@ -47,8 +47,10 @@ The allocation limits below are also registered ahead. Because the allocation an
      - Beats carry zero data, beats carry SLVERR
    * - ``issued_r``
      - Last beat has entered the R path, so the entry has left its chain, not counting a bypass of the previous cycle
-   * - ``bypass_r``, ``bypass_entry_r``, ``bypass_next_r``
-     - A bypass was taken in the previous cycle (one copy per group of eight entries), its entry, and the entry that takes over its head
+   * - ``bypass_issued_r``, ``bypass_entry_r``
+     - A bypass was taken in the previous cycle (one copy per group of eight entries), and its entry
+   * - ``bypass_head_r``, ``bypass_next_r``
+     - Per lookup, the groups of the entry that takes over the head of a line bypassed in the previous cycle, and the successor mask of the lookup's line
    * - ``new_head_r``, ``new_entry_r``
      - The read allocated in the previous cycle heads its chain (one copy per group), and the entry it took
    * - ``linked_r``, ``prev_r``
@@ -68,26 +70,28 @@ Data comes from the banks (hits), the fill slots (read targets of a fill) and th
 
 A line whose entry heads its chain goes straight to the R path (the bypass) when no buffer read is in flight and at most one beat is waiting in the path. An unloaded hit taken in cycle c is therefore valid on R in cycle c+1. Any other line is read back from the buffer at its tracker index when the entry issues.
 
-The bypass decision is the tight path of the unit, so we keep the source pick out of it as far as we can. The tracker looks up the head bit, ID and partition of the line offered by each source in parallel, and the pick only selects among the three results. The head bit is found by a one-hot compare of the source's tracker index with every entry rather than by a 128:1 mux. Every line without an error is written to the buffer, also when it takes the bypass, because the write enable then does not wait for the decision and a bypassed entry never reads its line back.
+The bypass decision is the tight path of the unit, so we keep the source pick and the bank pick out of it as far as we can. The data banks show the tracker index of the line of each of the four banks (``i_bank_trackers``) beside the picked line, and which bank was picked (``i_bank_picked``). The pick also selects the 512-bit line, so its select has a large fan-out and arrives too late for a lookup behind it. The tracker therefore runs six lookups in parallel, one per bank, one for the fill slots and one for the WBB, each giving the head bit, ID, partition and successor mask of its line. The bank pick and the source pick then only select among the six results. The head bit is found by a one-hot compare of the tracker index with every entry rather than by a 128:1 mux, and the ID and partition are taken with the same one-hot mask. Every line without an error is written to the buffer, also when it takes the bypass, because the write enable then does not wait for the decision and a bypassed entry never reads its line back.
 
 R path
 ~~~~~~
 
 An eligible entry is a valid chain head with its data present that has beats left to issue. One eligible entry is picked per cycle in round-robin order over the 128 entries, starting after the entry picked last. The pick is a one-hot mask. We find it in two levels (the first of 16 groups of 8 entries, and the first entry in every group in parallel), and the ID, partition and beat count of the picked entry are selected with that mask. The mask of entries after the pick, which starts the next search, is formed from the one-hot in the same two levels. If its data is in the buffer, the buffer is read in that cycle, and the next cycle the beat moves to the R register, or to a two-beat skid buffer behind it when the R register is busy. RVALID and the payload are held until RREADY.
 
-The path holds at most three beats, counted from issue to the R handshake. Issue needs fewer than three, and a bypass also needs fewer than two and no buffer read in flight. The count is a register, so neither decision depends on RREADY, and with RREADY held high the unit still sends one beat per cycle. The free skid entry is written in every cycle, so the enable of its 512 data bits comes from registers, and only the write pointer waits for the push.
+The path holds at most three beats, counted from issue to the R handshake. Issue needs fewer than three, and a bypass also needs fewer than two and no buffer read in flight. The count is a register, so neither decision depends on RREADY, and with RREADY held high the unit still sends one beat per cycle. The next path count and skid count are worked out both with and without a pushed beat, and the bypass decision only selects one of them.
+
+None of these changes adds a cycle. A line taken in cycle c is still valid on R in cycle c+1 (``unloaded_hit`` below), the unloaded read hit of the slice still takes 9 cycles from the AR handshake to RVALID, and an all-hit stream still gets one request per cycle (``test_perf`` on the default build). The free skid entry is written in every cycle, so the enable of its 512 data bits comes from registers, and only the write pointer waits for the push.
 
 Normal reads return one beat with RLAST set. An entry allocated with the error flag (an AxLEN other than zero) needs no data. It returns AxLEN+1 SLVERR beats with zero data and RLAST on the last, and it waits for its turn in its ID chain like any other read. Between its beats, other chains can issue.
 
 Assertions
 ~~~~~~~~~~
 
-The modules check that RVALID and the payload hold until RREADY, that the source inputs hold while waiting, that at most one source is taken per cycle, that an allocation never lands on a valid entry or a partition without ``o_part_ok``, that the registered ``o_part_ok`` and the registered sum agree with the rule worked out from the counts, that at most one entry is the tail of an ID, that data arrives only for an entry waiting for it, and that the path count matches its registers. A check model keeps the allocation order of every entry and asserts that no beat is issued while an older read of its ID has not issued.
+The modules check that RVALID and the payload hold until RREADY, that the source inputs hold while waiting, that at most one source is taken per cycle, that exactly one bank is shown as picked with a line and that its tracker index is that of the line, that an allocation never lands on a valid entry or a partition without ``o_part_ok``, that the registered ``o_part_ok`` and the registered sum agree with the rule worked out from the counts, that at most one entry is the tail of an ID, that data arrives only for an entry waiting for it, and that the path count matches its registers. A check model keeps the allocation order of every entry and asserts that no beat is issued while an older read of its ID has not issued.
 
 Unit test
 ~~~~~~~~~
 
-The testbench in ``dv/unit/responses`` runs the unit in Verilator against a small model of the ID order, the data and the allocation rule. Run ``make test`` there. It prints one line per test and ends with the pass and fail counts.
+The testbench in ``dv/unit/responses`` runs the unit in Verilator against a small model of the ID order, the data and the allocation rule. The bank source shows its line at one of the four bank positions, chosen from its tracker index, and other tracker indices at the other three, so a lookup result of the wrong bank would be caught. Run ``make test`` there. It prints one line per test and ends with the pass and fail counts.
 
 .. list-table::
    :header-rows: 1

@@ -77,7 +77,7 @@ Stages
    * - T0
      - Pick the op (internal invalidate first, then a maintenance op, then ingress) and drive the tag, state and predictor read addresses.
    * - T1
-     - Register the RAM outputs. Compare the line and set against every MSHR and the set against every fill slot.
+     - Register the RAM outputs. Compare the line and set against every MSHR and the set against every fill slot. Take the allocating partition, its way mask and the join ways from the settings, and from the tag words the owner of every line (one-hot) and the lines of the allocating and join partitions.
    * - T2
      - 16-way tag compare, fill slot line and WBB compares, candidate mask, SRRIP victim with its valid, dirty, reuse and owner bits, aged state word, join-way mask, insertion RRPV. Write ops drive the request table read port (``o_wdata_rd_en``), so the write data arrives in T3.
    * - T3
@@ -118,7 +118,7 @@ Each check sends the op round again with wait kind NONE, and each such replay ra
    * - a partition moved onto its maximum or minimum by the op ahead
      - An allocation replays when the partition is its own (maximum) or owns a line that was a candidate in T2 (minimum). The occupancy unit reports the limit flags that tightened since the last cycle.
    * - a partition register write
-     - An allocation replays when the way masks, limits, stash partition or join setting differ from those of the cycle before or the one before that, so every allocation is decided under one configuration. We detect the write by comparing ``i_config`` with a registered copy.
+     - An op that would allocate replays when the way masks, limits, stash partition or join setting differ from those of the cycle before or the one before that, so every allocation is decided under one configuration. This includes an op that found no allowed way, so that its no-allocate MSHR or WBB entry is charged under the new settings. We detect the write by comparing ``i_config`` with a registered copy.
    * - matched MSHR, fill slot or WBB entry freed
      - The op replays at once instead of waiting for the entry, because its wake has already been given.
    * - no victim, and a fill slot pending in T2 is free now
@@ -130,6 +130,8 @@ Victim choice
 ~~~~~~~~~~~~~
 
 The candidate ways of an allocation are the ways its partition may allocate, less the pending-fill ways of the set (ways of valid MSHRs and fill slots that are not no-allocate), both from the T1 compares. A fill slot that takes a way over between T1 and T2 comes from an MSHR that was pending in T1, so the way stays pending, and one that frees in between leaves its way pending for one more op, which is the safe side. A way is allowed if it is in the partition's way mask, does not hold a line of another partition that is at or below its minimum, and, when the partition is at its maximum, holds a line of its own. The allocating partition is the join partition for a join build, the stash partition for a stash write, and the requester's partition otherwise.
+
+The allocating partition (as a number and one-hot), its way mask with the join ways taken out and the join partition are worked out in T1 and registered, so the fan-out of the settings into the candidate mask stays out of T2. T1 also finds which lines belong to the allocating partition and to the join partition, and registers the owner of every valid line as a one-hot mask, so T2 looks up the protected flag of an owner with an AND-OR rather than a 16:1 mux. An assertion checks these flags against the T2 tag words. T2 therefore sees the settings of the cycle before, which is also the cycle whose settings the limit flags were compared with. The register-write replay above covers exactly those cycles: the one before T2, T2's and T3's. For example, a write of MAX_LINES that lands at the end of cycle 10 makes the settings differ between cycles 10 and 11. An op in T1 in cycle 10 and in T3 in cycle 12 was chosen from the old settings and replays in cycle 12, and so does the op in T3 in cycle 11. The op in T1 in cycle 11 is chosen from the new settings only.
 
 The limits are checked in T2 against flags that hold every older allocation except the one in T3, which T3 checks. The counters take a T3 change one cycle later from a register, so the flags are compared one cycle ahead for each change that the register can hold (one more line, none, one fewer) and the flag of the change actually made is picked.
 
