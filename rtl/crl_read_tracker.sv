@@ -229,19 +229,36 @@ module crl_read_tracker
   // Head hand-over
   // A finished head hands the head to the entry whose predecessor it is. Every entry that is
   // valid and not a head has a predecessor, so each compares its own prev_r with the old head,
-  // and the issue pick passes no 128-way mux of next_r.
-  entry_mask_t  issue_pass;
-  entry_mask_t  pass_onehot;
-  logic         issue_hands_over;
-  tracker_idx_t tail_index;
+  // and the issue pick passes no 128-way mux of next_r. The compare results are registered as
+  // they are, and the hand-over loads one register per group of eight entries, so it is
+  // applied a cycle late through head_now like the bypass below, and the late hand-over
+  // decision never fans out to 128 head bits.
+  entry_mask_t               issue_pass;
+  logic                      issue_hands_over;
+  tracker_idx_t              tail_index;
+  entry_mask_t               issue_next_r;
+  logic         [GROUPS-1:0] issue_head_r;
 
   always_comb begin
     issue_hands_over = (issued_onehot & linked_r) != '0;
     for (int e = 0; e < ENTRIES; e++) begin
       issue_pass[e] = valid_r[e] && !head_now[e] && (prev_r[e] == o_issue_index);
     end
-    pass_onehot = issue_hands_over ? issue_pass : '0;
-    tail_index  = index_of(tail_hit);
+    tail_index = index_of(tail_hit);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_head_r <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        issue_head_r[g] <= issue_hands_over && (issue_pass[g*GROUP+:GROUP] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    issue_next_r <= issue_pass;
   end
 
   // Bypass and new head, applied a cycle late
@@ -277,7 +294,8 @@ module crl_read_tracker
       for (int k = 0; k < SOURCES; k++) begin
         bypass_head[e] |= bypass_head_r[k][e/GROUP] && bypass_next_r[k][e];
       end
-      head_now[e]   = head_r[e] || bypass_head[e] || (new_head_r[e/GROUP] && new_entry_r[e]);
+      head_now[e] = head_r[e] || bypass_head[e] || (new_head_r[e/GROUP] && new_entry_r[e]) ||
+          (issue_head_r[e/GROUP] && issue_next_r[e]);
       issued_now[e] = issued_r[e] || (bypass_issued_r[e/GROUP] && bypass_entry_r[e]);
     end
   end
@@ -348,7 +366,7 @@ module crl_read_tracker
       rotate_mask_r <= '0;
     end else begin
       valid_r <= (valid_r | alloc_onehot) & ~release_onehot;
-      head_r <= (head_now & ~alloc_onehot) | pass_onehot;
+      head_r <= head_now & ~alloc_onehot;
       ready_r <= (ready_r & ~alloc_onehot) | (i_alloc.error ? alloc_onehot : '0) | data_onehot |
           ack_onehot;
       zero_r <= (zero_r & ~(alloc_onehot | data_onehot)) | (i_alloc.error ? alloc_onehot : '0) |
@@ -517,6 +535,7 @@ module crl_read_tracker
   logic         [      PARTS-1:0] part_ok_check;
 
   // Head bits after an immediate update, kept for the late bypass checks only
+  entry_mask_t                    pass_onehot;
   entry_mask_t                    next_head_check;
   logic         [     GROUPS-1:0] next_group_check;
   logic         [     GROUPS-1:0] bypass_group_check;
@@ -545,8 +564,9 @@ module crl_read_tracker
     end
   end
 
+  assign pass_onehot = issue_hands_over ? issue_pass : '0;
   assign next_head_check = (head_now & ~alloc_onehot) | pass_onehot |
-      (alloc_link ? '0 : alloc_onehot) | bypass_next;
+      (alloc_link ? '0 : alloc_onehot) | (i_data_bypass ? bypass_next : '0);
 
   // Successor and beat count of the picked entry, kept for the checks only
   tracker_idx_t             next_r      [ENTRIES];
@@ -667,6 +687,8 @@ module crl_read_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_data_bypass |=> head_now == $past(
       next_head_check
   ));
+  a_late_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_now == $past(next_head_check));
   a_issue_successor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_hands_over |-> issue_pass == entry_mask_t'(1) << next_r[issue_index]);
