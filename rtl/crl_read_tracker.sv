@@ -192,16 +192,21 @@ module crl_read_tracker
   assign o_issue_error = |(issue_onehot & error_r);
 
   // Completions
+  // The entry of the line taken is selected from the one-hot masks of the lookups, because
+  // the tracker index of the line itself comes after the bank pick's wide line mux.
   entry_mask_t data_onehot;
   entry_mask_t ack_onehot;
   entry_mask_t release_onehot;
   entry_mask_t issued_onehot;
 
   always_comb begin
-    data_onehot    = i_data_valid ? entry_mask_t'(1) << i_data_tracker : '0;
-    ack_onehot     = i_prefetch_ack_valid ? entry_mask_t'(1) << i_prefetch_ack : '0;
+    data_onehot = '0;
+    for (int k = 0; k < LOOKUPS; k++) begin
+      data_onehot |= i_arrival_lookup[k] ? lookup_onehot[k] : '0;
+    end
+    ack_onehot = i_prefetch_ack_valid ? entry_mask_t'(1) << i_prefetch_ack : '0;
     release_onehot = i_free_valid ? entry_mask_t'(1) << i_free_index : '0;
-    issued_onehot  = issue_going & last_r;
+    issued_onehot = issue_going & last_r;
   end
 
   // Single beat left, for the last_r update of a multi-beat issue
@@ -673,6 +678,9 @@ module crl_read_tracker
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_arrival_lookup[k] |-> i_lookup_index[k] == i_data_tracker);
   end
+  a_arrival_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      data_onehot == (i_data_valid ? entry_mask_t'(1) << i_data_tracker : '0));
   a_arrival_successor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_data_valid |-> arrival_pass_check == data_pass);
