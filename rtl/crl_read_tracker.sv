@@ -58,6 +58,7 @@ module crl_read_tracker
   localparam logic [COUNT_W-1:0] PART_MIN = COUNT_W'(TRACKER_PART_MIN);
   localparam int unsigned GROUP = (ENTRIES < 8) ? ENTRIES : 8;
   localparam int unsigned GROUPS = ENTRIES / GROUP;
+  localparam int unsigned GROUP_SHIFT = $clog2(GROUP);
   localparam int unsigned COMPARE_W = (COUNT_W > UNMET_SUM_W) ? COUNT_W : UNMET_SUM_W;
   localparam int unsigned SOURCES = LOOKUPS - BANK_LOOKUPS + 1;
 
@@ -232,13 +233,13 @@ module crl_read_tracker
   end
 
   // Head hand-over
-  // A finished head hands the head to the entry whose predecessor it is. Every entry that is
-  // valid and not a head has a predecessor, so each compares its own prev_r with the old head,
-  // and the issue pick passes no 128-way mux of next_r. The compare results are registered as
-  // they are, and the hand-over loads one register per group of eight entries, so it is
-  // applied a cycle late through head_now like the bypass below, and the late hand-over
-  // decision never fans out to 128 head bits.
-  entry_mask_t               issue_pass;
+  // A finished head hands the head to the read linked behind it, whose index it keeps in
+  // next_r. The pick selects that index with its one-hot mask, and the index is decoded and
+  // registered, while the hand-over itself loads one register per group of eight entries. The
+  // hand-over is then applied a cycle late through head_now like the bypass below, so neither
+  // the issue index nor the late hand-over decision fans out to 128 entries.
+  tracker_idx_t              next_r           [ENTRIES];
+  tracker_idx_t              issue_next;
   logic                      issue_hands_over;
   tracker_idx_t              tail_index;
   entry_mask_t               issue_next_r;
@@ -246,10 +247,18 @@ module crl_read_tracker
 
   always_comb begin
     issue_hands_over = (issued_onehot & linked_r) != '0;
+    issue_next = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      issue_pass[e] = valid_r[e] && !head_now[e] && (prev_r[e] == o_issue_index);
+      issue_next |= issue_onehot[e] ? next_r[e] : '0;
     end
     tail_index = index_of(tail_hit);
+  end
+
+  // A tail that is issued or bypassed in this cycle is not linked, and its next_r is unused
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (i_alloc_valid && tail_hit[e]) next_r[e] <= o_free_index;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -257,13 +266,13 @@ module crl_read_tracker
       issue_head_r <= '0;
     end else begin
       for (int g = 0; g < GROUPS; g++) begin
-        issue_head_r[g] <= issue_hands_over && (issue_pass[g*GROUP+:GROUP] != '0);
+        issue_head_r[g] <= issue_hands_over && ((issue_next >> GROUP_SHIFT) == tracker_idx_t'(g));
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    issue_next_r <= issue_pass;
+    issue_next_r <= entry_mask_t'(1) << issue_next;
   end
 
   // Bypass and new head, applied a cycle late
@@ -539,15 +548,28 @@ module crl_read_tracker
   logic         [UNMET_SUM_W-1:0] unmet_sum_check;
   logic         [      PARTS-1:0] part_ok_check;
 
+  // Successors found from prev_r, and beat count of the picked entry, kept for the checks only
+  entry_mask_t                    issue_pass;
+  logic         [      LEN_W-1:0] issue_beats;
+
+  assign issue_index = o_issue_index;
+  assign issue_beats = beats_r[issue_index];
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      issue_pass[e] = valid_r[e] && !head_now[e] && (prev_r[e] == o_issue_index);
+    end
+  end
+
   // Head bits after an immediate update, kept for the late bypass checks only
-  entry_mask_t                    pass_onehot;
-  entry_mask_t                    next_head_check;
-  logic         [     GROUPS-1:0] next_group_check;
-  logic         [     GROUPS-1:0] bypass_group_check;
-  entry_mask_t                    arrival_pass_check;
-  entry_mask_t                    data_pass;
-  logic                           tail_data;
-  entry_mask_t                    bypass_next;
+  entry_mask_t              pass_onehot;
+  entry_mask_t              next_head_check;
+  logic        [GROUPS-1:0] next_group_check;
+  logic        [GROUPS-1:0] bypass_group_check;
+  entry_mask_t              arrival_pass_check;
+  entry_mask_t              data_pass;
+  logic                     tail_data;
+  entry_mask_t              bypass_next;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -572,20 +594,6 @@ module crl_read_tracker
   assign pass_onehot = issue_hands_over ? issue_pass : '0;
   assign next_head_check = (head_now & ~alloc_onehot) | pass_onehot |
       (alloc_link ? '0 : alloc_onehot) | (i_data_bypass ? bypass_next : '0);
-
-  // Successor and beat count of the picked entry, kept for the checks only
-  tracker_idx_t             next_r      [ENTRIES];
-  logic         [LEN_W-1:0] issue_beats;
-
-  assign issue_index = o_issue_index;
-  assign issue_beats = beats_r[issue_index];
-
-  // A tail that is issued or bypassed in this cycle is not linked, and its next_r is unused
-  always_ff @(posedge i_clk) begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (i_alloc_valid && tail_hit[e]) next_r[e] <= o_free_index;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) alloc_count_r <= '0;
