@@ -83,15 +83,16 @@ module crl_read_tracker
     end
   endfunction
 
-  // Entries strictly above the one-hot bit, in the same two levels
-  function automatic entry_mask_t above(input entry_mask_t onehot);
-    logic [GROUPS-1:0] group_hit;
+  // Entries above the lowest set bit, in the same two levels. It is found from the mask
+  // itself, so the start of the next search does not wait for the pick.
+  function automatic entry_mask_t above_lowest(input entry_mask_t mask);
+    logic [GROUPS-1:0] group_any;
     logic [ GROUP-1:0] member;
-    for (int g = 0; g < GROUPS; g++) group_hit[g] = |onehot[g*GROUP+:GROUP];
+    for (int g = 0; g < GROUPS; g++) group_any[g] = |mask[g*GROUP+:GROUP];
     for (int g = 0; g < GROUPS; g++) begin
-      member = onehot[g*GROUP+:GROUP];
+      member = mask[g*GROUP+:GROUP];
       for (int i = 0; i < GROUP; i++) begin
-        above[g*GROUP+i] = ((group_hit & GROUPS'((1 << g) - 1)) != '0) ||
+        above_lowest[g*GROUP+i] = ((group_any & GROUPS'((1 << g) - 1)) != '0) ||
             ((member & GROUP'((1 << i) - 1)) != '0);
       end
     end
@@ -395,7 +396,10 @@ module crl_read_tracker
           ((!i_alloc.error || i_alloc.len == '0) ? alloc_onehot : '0) |
           (issue_going & ~last_r & beats_one);
 
-      if (issue_fire) rotate_mask_r <= above(issue_onehot);
+      if (issue_fire) begin
+        rotate_mask_r <= (eligible_upper != '0) ? above_lowest(eligible_upper) :
+            above_lowest(eligible);
+      end
     end
   end
 
@@ -677,6 +681,11 @@ module crl_read_tracker
   a_bypass_bank_picked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_bypass_lookup[BANK_LOOKUPS-1:0] & ~i_bank_picked) == '0);
+  a_rotate_after_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_fire |=> rotate_mask_r == ~((entry_mask_t'(2) << $past(
+      o_issue_index
+  )) - 1'b1));
   a_arrival_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       i_arrival_lookup

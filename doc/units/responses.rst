@@ -25,9 +25,9 @@ A new read finds the tail of its chain by comparing its ID with every valid entr
 
 Only a chain head may issue. We hand the head on when the last beat of the old head has been issued into the R path, not when RREADY takes it, because the path after issue is in order. A chain of buffered hits on one ID therefore leaves at one beat per cycle.
 
-The entries do not point to their successors. Every linked entry keeps the index of its predecessor, and when a head leaves its chain each entry compares that index with the old head, so the hand-over passes no 128-way mux. For a bypass the compare is made with the tracker index of the picked line. The issue updates (``issued_r``, ``last_r``, ``beats_r``) are taken per entry from the one-hot pick, so no flag of the picked entry is reduced before they are written.
+An entry keeps the index of the read linked behind it (``next_r``) and the index of the read it follows (``prev_r``). When a head issues its last beat, the one-hot pick selects its ``next_r``, which is decoded and registered, so the issue index never fans out to 128 compares. A bypass has no one-hot pick in time, so for a bypass every entry compares its ``prev_r`` with the tracker index of the line of every source instead. Both hand-overs are applied a cycle late in the same way, with one register per group of eight entries (see below), so the hand-over decision does not wait for a fan-out to 128 head bits. The issue updates (``issued_r``, ``last_r``, ``beats_r``) are taken per entry from the one-hot pick, so no flag of the picked entry is reduced before they are written.
 
-The bypass decision and the link of a new read are settled late in the cycle, too late to reach the head and issued bits of all 128 entries through a fan-out tree. We therefore apply them a cycle late. The entry of the offered line, the successor mask of the line of every lookup (see Read data) and the lowest free entry are registered in every cycle without waiting for the decision. The decision loads one register per group of eight entries for each lookup, set for the groups that its successor mask touches, so it only gates 16 register inputs per lookup and never selects among the 128-bit masks. The new read's head bit also loads one register per group. A new read that links behind a tail taking the bypass in the same cycle gets its head through that register, as if it had found no tail. In the next cycle ``head_now`` and ``issued_now`` merge these registers into ``head_r`` and ``issued_r``, and every reader (issue pick, hand-over compares, chain tail and head lookup) uses the merged bits, so the behaviour is that of an immediate update. The merged bits are written back into ``head_r`` and ``issued_r`` at the end of that cycle.
+The bypass decision and the link of a new read are settled late in the cycle, too late to reach the head and issued bits of all 128 entries through a fan-out tree. We therefore apply them a cycle late. The entry of the offered line, the successor mask of the line of every source (see Read data) and the lowest free entry are registered in every cycle without waiting for the decision. The successor masks of the four bank lines are merged by the bank pick, which comes earlier than the decision. The decision loads one register per group of eight entries for each source, set for the groups that its successor mask touches, so it only gates 16 register inputs per source and never selects among the 128-bit masks. The new read's head bit also loads one register per group. A new read that links behind a tail taking the bypass in the same cycle gets its head through that register, as if it had found no tail. In the next cycle ``head_now`` and ``issued_now`` merge these registers into ``head_r`` and ``issued_r``, and every reader (issue pick, hand-over compares, chain tail and head lookup) uses the merged bits, so the behaviour is that of an immediate update. The merged bits are written back into ``head_r`` and ``issued_r`` at the end of that cycle.
 
 The allocation limits below are also registered ahead. Because the allocation and the release come late in the cycle, every count and compare is worked out for each step it can take (up, down or none, and a net step of -2 to +2 for the free count against the unmet sum), and the events only select among the results. The allocation comes last, from the AR user bits through the ingress acceptance, so the flags are worked out for both of its values and the allocation only selects one of the two.
 
@@ -40,7 +40,7 @@ The allocation limits below are also registered ahead. Because the allocation an
    * - ``valid_r``
      - Entry holds a read, cleared when the last beat is taken on R
    * - ``head_r``
-     - Entry heads its ID chain, not counting a bypass or allocation of the previous cycle
+     - Entry heads its ID chain, not counting a hand-over, bypass or allocation of the previous cycle
    * - ``ready_r``
      - Data, prefetch completion or error state is present
    * - ``zero_r``, ``error_r``
@@ -49,12 +49,14 @@ The allocation limits below are also registered ahead. Because the allocation an
      - Last beat has entered the R path, so the entry has left its chain, not counting a bypass of the previous cycle
    * - ``bypass_issued_r``, ``bypass_entry_r``
      - A bypass was taken in the previous cycle (one copy per group of eight entries), and its entry
+   * - ``issue_head_r``, ``issue_next_r``
+     - The group of the entry that takes over the head of a read whose last beat issued in the previous cycle, and that entry
    * - ``bypass_head_r``, ``bypass_next_r``
-     - Per lookup, the groups of the entry that takes over the head of a line bypassed in the previous cycle, and the successor mask of the lookup's line
+     - Per source, the groups of the entry that takes over the head of a line bypassed in the previous cycle, and the successor mask of the source's line
    * - ``new_head_r``, ``new_entry_r``
      - The read allocated in the previous cycle heads its chain (one copy per group), and the entry it took
-   * - ``linked_r``, ``prev_r``
-     - A younger read of the same ID follows, and the index of the read this one follows
+   * - ``linked_r``, ``next_r``, ``prev_r``
+     - A younger read of the same ID follows, its index, and the index of the read this one follows
    * - ``beats_r``, ``last_r``
      - Beats still to issue after the current one (error bursts only), and whether that count is zero
 
@@ -86,7 +88,7 @@ Normal reads return one beat with RLAST set. An entry allocated with the error f
 Assertions
 ~~~~~~~~~~
 
-The modules check that RVALID and the payload hold until RREADY, that the source inputs hold while waiting, that at most one source is taken per cycle, that exactly one bank is shown as picked with a line and that its tracker index is that of the line, that an allocation never lands on a valid entry or a partition without ``o_part_ok``, that the registered ``o_part_ok`` and the registered sum agree with the rule worked out from the counts, that at most one entry is the tail of an ID, that data arrives only for an entry waiting for it, and that the path count matches its registers. A check model keeps the allocation order of every entry and asserts that no beat is issued while an older read of its ID has not issued.
+The modules check that RVALID and the payload hold until RREADY, that the source inputs hold while waiting, that at most one source is taken per cycle, that exactly one bank is shown as picked with a line and that its tracker index is that of the line, that an allocation never lands on a valid entry or a partition without ``o_part_ok``, that the registered ``o_part_ok`` and the registered sum agree with the rule worked out from the counts, that at most one entry is the tail of an ID, that data arrives only for an entry waiting for it, that the path count matches its registers, and that in every cycle the merged head bits equal those an immediate update of the previous cycle would have given. A check model keeps the allocation order of every entry and asserts that no beat is issued while an older read of its ID has not issued.
 
 Unit test
 ~~~~~~~~~
