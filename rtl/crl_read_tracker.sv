@@ -194,18 +194,20 @@ module crl_read_tracker
   assign o_issue_error = |(issue_onehot & error_r);
 
   // Completions
-  // The entry of the line taken is selected from the one-hot masks of the lookups, because
-  // the tracker index of the line itself comes after the bank pick's wide line mux.
-  entry_mask_t data_onehot;
-  entry_mask_t ack_onehot;
-  entry_mask_t release_onehot;
-  entry_mask_t issued_onehot;
+  // The index of the line taken is selected from the lookup indices, because the tracker
+  // index of the line itself comes after the bank pick's wide line mux.
+  tracker_idx_t data_index;
+  entry_mask_t  data_onehot;
+  entry_mask_t  ack_onehot;
+  entry_mask_t  release_onehot;
+  entry_mask_t  issued_onehot;
 
   always_comb begin
-    data_onehot = '0;
+    data_index = '0;
     for (int k = 0; k < LOOKUPS; k++) begin
-      data_onehot |= i_arrival_lookup[k] ? lookup_onehot[k] : '0;
+      data_index |= i_arrival_lookup[k] ? i_lookup_index[k] : '0;
     end
+    data_onehot = i_data_valid ? entry_mask_t'(1) << data_index : '0;
     ack_onehot = i_prefetch_ack_valid ? entry_mask_t'(1) << i_prefetch_ack : '0;
     release_onehot = i_free_valid ? entry_mask_t'(1) << i_free_index : '0;
     issued_onehot = issue_going & last_r;
@@ -448,9 +450,18 @@ module crl_read_tracker
   logic [      PARTS-1:0] held_below_if  [    2];
   logic [      PARTS-1:0] part_ok_if     [    2];
 
-  // Held count compares, from registers
+  // Held count steps and compares, from registers
+  // The steps are written bit by bit, so that synthesis keeps them ahead of the late
+  // allocation select instead of merging them into one adder behind it.
+  logic [    COUNT_W-1:0] held_up        [PARTS];
+  logic [    COUNT_W-1:0] held_down      [PARTS];
+
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
+      for (int b = 0; b < COUNT_W; b++) begin
+        held_up[p][b]   = held_r[p][b] ^ (&(held_r[p] | ~COUNT_W'((1 << b) - 1)));
+        held_down[p][b] = held_r[p][b] ^ !(|(held_r[p] & COUNT_W'((1 << b) - 1)));
+      end
       held_below[p]    = held_r[p] < PART_MIN;
       held_below_up[p] = held_r[p] < PART_MIN - 1'b1;
       held_at_most[p]  = held_r[p] <= PART_MIN;
@@ -478,8 +489,8 @@ module crl_read_tracker
     free_down  = i_alloc_valid && !i_free_valid;
 
     for (int p = 0; p < PARTS; p++) begin
-      if (part_up[p]) held_nxt[p] = held_r[p] + 1'b1;
-      else if (part_down[p]) held_nxt[p] = held_r[p] - 1'b1;
+      if (part_up[p]) held_nxt[p] = held_up[p];
+      else if (part_down[p]) held_nxt[p] = held_down[p];
       else held_nxt[p] = held_r[p];
     end
 
