@@ -194,20 +194,20 @@ module crl_read_tracker
   assign o_issue_error = |(issue_onehot & error_r);
 
   // Completions
-  // The index of the line taken is selected from the lookup indices, because the tracker
-  // index of the line itself comes after the bank pick's wide line mux.
-  tracker_idx_t data_index;
-  entry_mask_t  data_onehot;
-  entry_mask_t  ack_onehot;
-  entry_mask_t  release_onehot;
-  entry_mask_t  issued_onehot;
+  // The entry of the line taken is selected from the one-hot masks of the lookups, because
+  // the tracker index of the line itself comes after the bank pick's wide line mux. Note that
+  // a select of the lookup indices would not do, because synthesis finds it equal to the index
+  // in the picked line and shares the line mux with it.
+  entry_mask_t data_onehot;
+  entry_mask_t ack_onehot;
+  entry_mask_t release_onehot;
+  entry_mask_t issued_onehot;
 
   always_comb begin
-    data_index = '0;
+    data_onehot = '0;
     for (int k = 0; k < LOOKUPS; k++) begin
-      data_index |= i_arrival_lookup[k] ? i_lookup_index[k] : '0;
+      data_onehot |= i_arrival_lookup[k] ? lookup_onehot[k] : '0;
     end
-    data_onehot = i_data_valid ? entry_mask_t'(1) << data_index : '0;
     ack_onehot = i_prefetch_ack_valid ? entry_mask_t'(1) << i_prefetch_ack : '0;
     release_onehot = i_free_valid ? entry_mask_t'(1) << i_free_index : '0;
     issued_onehot = issue_going & last_r;
