@@ -59,25 +59,36 @@ module crl_read_tracker
   localparam int unsigned GROUP = (ENTRIES < 8) ? ENTRIES : 8;
   localparam int unsigned GROUPS = ENTRIES / GROUP;
   localparam int unsigned GROUP_SHIFT = $clog2(GROUP);
+  localparam int unsigned SUPER = (GROUPS < 4) ? GROUPS : 4;
+  localparam int unsigned SUPERS = GROUPS / SUPER;
   localparam int unsigned COMPARE_W = (COUNT_W > UNMET_SUM_W) ? COUNT_W : UNMET_SUM_W;
   localparam int unsigned SOURCES = LOOKUPS - BANK_LOOKUPS + 1;
 
   typedef logic [ENTRIES-1:0] entry_mask_t;
 
+  // Groups below each group that hold a set bit, found over groups of four groups first, so
+  // no OR chain runs over all 16 groups even when synthesis shares terms
+  function automatic logic [GROUPS-1:0] lower_any(input logic [GROUPS-1:0] group_any);
+    logic [SUPERS-1:0] super_any;
+    for (int u = 0; u < SUPERS; u++) super_any[u] = |group_any[u*SUPER+:SUPER];
+    for (int g = 0; g < GROUPS; g++) begin
+      lower_any[g] = ((super_any & SUPERS'((1 << (g / SUPER)) - 1)) != '0) ||
+          ((group_any[(g/SUPER)*SUPER+:SUPER] & SUPER'((1 << (g % SUPER)) - 1)) != '0);
+    end
+  endfunction
+
   // Lowest set bit as a one-hot mask. The group is found first, and the bit within every
   // group in parallel, so the depth grows with log2 of the entry count.
   function automatic entry_mask_t lowest_set(input entry_mask_t mask);
     logic [GROUPS-1:0] group_any;
-    logic [GROUPS-1:0] group_first;
+    logic [GROUPS-1:0] group_lower;
     logic [ GROUP-1:0] member;
     for (int g = 0; g < GROUPS; g++) group_any[g] = |mask[g*GROUP+:GROUP];
-    for (int g = 0; g < GROUPS; g++) begin
-      group_first[g] = group_any[g] && ((group_any & GROUPS'((1 << g) - 1)) == '0);
-    end
+    group_lower = lower_any(group_any);
     for (int g = 0; g < GROUPS; g++) begin
       member = mask[g*GROUP+:GROUP];
       for (int i = 0; i < GROUP; i++) begin
-        lowest_set[g*GROUP+i] = group_first[g] && member[i] &&
+        lowest_set[g*GROUP+i] = group_any[g] && !group_lower[g] && member[i] &&
             ((member & GROUP'((1 << i) - 1)) == '0);
       end
     end
@@ -87,13 +98,14 @@ module crl_read_tracker
   // itself, so the start of the next search does not wait for the pick.
   function automatic entry_mask_t above_lowest(input entry_mask_t mask);
     logic [GROUPS-1:0] group_any;
+    logic [GROUPS-1:0] group_lower;
     logic [ GROUP-1:0] member;
     for (int g = 0; g < GROUPS; g++) group_any[g] = |mask[g*GROUP+:GROUP];
+    group_lower = lower_any(group_any);
     for (int g = 0; g < GROUPS; g++) begin
       member = mask[g*GROUP+:GROUP];
       for (int i = 0; i < GROUP; i++) begin
-        above_lowest[g*GROUP+i] = ((group_any & GROUPS'((1 << g) - 1)) != '0) ||
-            ((member & GROUP'((1 << i) - 1)) != '0);
+        above_lowest[g*GROUP+i] = group_lower[g] || ((member & GROUP'((1 << i) - 1)) != '0);
       end
     end
   endfunction
