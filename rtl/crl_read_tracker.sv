@@ -61,6 +61,8 @@ module crl_read_tracker
   localparam int unsigned GROUP_SHIFT = $clog2(GROUP);
   localparam int unsigned SUPER = (GROUPS < 4) ? GROUPS : 4;
   localparam int unsigned SUPERS = GROUPS / SUPER;
+  localparam int unsigned HALF = (GROUP < 4) ? GROUP : GROUP / 2;
+  localparam int unsigned HALVES = GROUP / HALF;
   localparam int unsigned COMPARE_W = (COUNT_W > UNMET_SUM_W) ? COUNT_W : UNMET_SUM_W;
   localparam int unsigned SOURCES = LOOKUPS - BANK_LOOKUPS + 1;
 
@@ -77,19 +79,31 @@ module crl_read_tracker
     end
   endfunction
 
+  // Members below each member of a group that are set, found over halves of the group in the
+  // same way
+  function automatic logic [GROUP-1:0] lower_member(input logic [GROUP-1:0] member);
+    logic [HALVES-1:0] half_any;
+    for (int h = 0; h < HALVES; h++) half_any[h] = |member[h*HALF+:HALF];
+    for (int i = 0; i < GROUP; i++) begin
+      lower_member[i] = ((half_any & HALVES'((1 << (i / HALF)) - 1)) != '0) ||
+          ((member[(i/HALF)*HALF+:HALF] & HALF'((1 << (i % HALF)) - 1)) != '0);
+    end
+  endfunction
+
   // Lowest set bit as a one-hot mask. The group is found first, and the bit within every
   // group in parallel, so the depth grows with log2 of the entry count.
   function automatic entry_mask_t lowest_set(input entry_mask_t mask);
     logic [GROUPS-1:0] group_any;
     logic [GROUPS-1:0] group_lower;
     logic [ GROUP-1:0] member;
+    logic [ GROUP-1:0] member_lower;
     for (int g = 0; g < GROUPS; g++) group_any[g] = |mask[g*GROUP+:GROUP];
     group_lower = lower_any(group_any);
     for (int g = 0; g < GROUPS; g++) begin
       member = mask[g*GROUP+:GROUP];
+      member_lower = lower_member(member);
       for (int i = 0; i < GROUP; i++) begin
-        lowest_set[g*GROUP+i] = group_any[g] && !group_lower[g] && member[i] &&
-            ((member & GROUP'((1 << i) - 1)) == '0);
+        lowest_set[g*GROUP+i] = group_any[g] && !group_lower[g] && member[i] && !member_lower[i];
       end
     end
   endfunction
@@ -99,13 +113,13 @@ module crl_read_tracker
   function automatic entry_mask_t above_lowest(input entry_mask_t mask);
     logic [GROUPS-1:0] group_any;
     logic [GROUPS-1:0] group_lower;
-    logic [ GROUP-1:0] member;
+    logic [ GROUP-1:0] member_lower;
     for (int g = 0; g < GROUPS; g++) group_any[g] = |mask[g*GROUP+:GROUP];
     group_lower = lower_any(group_any);
     for (int g = 0; g < GROUPS; g++) begin
-      member = mask[g*GROUP+:GROUP];
+      member_lower = lower_member(mask[g*GROUP+:GROUP]);
       for (int i = 0; i < GROUP; i++) begin
-        above_lowest[g*GROUP+i] = group_lower[g] || ((member & GROUP'((1 << i) - 1)) != '0);
+        above_lowest[g*GROUP+i] = group_lower[g] || member_lower[i];
       end
     end
   endfunction
