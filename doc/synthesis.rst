@@ -65,9 +65,11 @@ than sixteen ``fakeram7_256x32``, which would be 18% smaller but need an 8:1 rea
      - fakeregfile_32x46
      - 1 x 12
      - 12
-
-The predictor arrays (2,048 x 24, 1R1W) will take 16 ``fakeregfile_128x64`` each once the
-predictor is in the RTL.
+   * - Predictor (2 copies)
+     - 2,048 x 24 1R1W
+     - fakeregfile_128x64
+     - 16 x 1
+     - 32
 
 A read enables only the row of macros that holds the word. The row number is registered with the
 read, and the output mux behind the macros uses the registered row, so the read data still comes
@@ -137,11 +139,7 @@ Results
 
 Slacks are from the synthesis timer (ideal clock, wires estimated by fan-out) and the layout
 estimate from the synthesis tool's model of placement and clock tree. Negative numbers are misses.
-The figures below were measured with ``make synth`` and ``make synth-small`` on the RTL before the
-last tag pipeline change, which sends a stopped maintenance op round alone and adds a few gates to
-the grant. A later ``make synth`` on the final RTL gave a worst slack of -232 ps (total -28,637 ps,
-layout estimate +18 ps), with the ingress at -61 ps, the tag pipeline at -198 ps, the responses at
--232 ps and the registers at -112 ps, which is within the run-to-run spread described below.
+The figures below were measured with ``make synth`` and ``make synth-small`` on the final RTL.
 
 .. list-table::
    :header-rows: 1
@@ -150,11 +148,11 @@ layout estimate +18 ps), with the ingress at -61 ps, the tag pipeline at -198 ps
      - Full size (``make synth``)
      - Layout size (``make synth-small``)
    * - Cells
-     - 380,711
-     - 310,378
+     - 395,661
+     - 326,075
    * - Flops
-     - 73,865
-     - 68,204
+     - 75,548
+     - 69,919
    * - Latches
      - 0
      - 0
@@ -162,21 +160,21 @@ layout estimate +18 ps), with the ingress at -61 ps, the tag pipeline at -198 ps
      - 377
      - 143
    * - Area (um2)
-     - 883,980
-     - 157,642
+     - 885,785
+     - 159,396
    * - Worst slack (ps)
-     - -168
-     - -275
+     - -106
+     - -146
    * - Total negative slack (ps)
-     - -5,969
-     - -194,842
+     - -3,284
+     - -8,242
    * - Layout estimate (ps)
-     - +23
      - +3
+     - +12
 
 Worst slack and failing endpoints of each unit. A path belongs to the unit of its endpoint. The
-first two columns are from ``make synth`` on the tree before the changes described below, and
-the others from ``make synth`` and ``make synth-small`` on the current RTL.
+first two columns are from ``make synth`` on the RTL before the changes described below, and
+the others from ``make synth`` and ``make synth-small`` on the final RTL.
 
 .. list-table::
    :header-rows: 1
@@ -189,94 +187,120 @@ the others from ``make synth`` and ``make synth-small`` on the current RTL.
      - Layout size (ps)
      - Failing
    * - u_ingress
-     - -107
-     - 31
-     - -168
-     - 21
-     - -275
-     - 988
+     - -61
+     - 43
+     - -106
+     - 15
+     - -13
+     - 4
    * - u_tag_pipe
-     - -305
-     - 84
-     - -78
-     - 55
-     - -75
-     - 24
+     - -198
+     - 56
+     - +98
+     - 0
+     - +118
+     - 0
    * - u_mshr_file
-     - +82
+     - +301
+     - 0
+     - -95
+     - 43
+     - +200
+     - 0
+   * - u_data_banks
+     - +382
+     - 0
+     - -56
+     - 4
+     - +100
+     - 0
+   * - u_wbb
+     - +217
      - 0
      - +12
      - 0
-     - +8
+     - +11
      - 0
-   * - u_data_banks
-     - +171
-     - 0
-     - +59
-     - 0
-     - +23
-     - 0
-   * - u_wbb
-     - +184
-     - 0
-     - +63
-     - 0
-     - -43
-     - 4
    * - u_responses
-     - -480
-     - 219
-     - -129
-     - 35
-     - -156
-     - 37
+     - -232
+     - 179
+     - -16
+     - 7
+     - -118
+     - 152
    * - u_regs
-     - +42
+     - -112
+     - 62
+     - +149
      - 0
-     - -30
-     - 20
-     - -179
-     - 611
+     - -146
+     - 25
    * - top
-     - +257
+     - +245
      - 0
-     - +228
+     - +35
      - 0
-     - +173
+     - +141
      - 0
    * - ports
-     - -39
-     - 1
-     - +224
+     - +307
      - 0
-     - +3
+     - +236
+     - 0
+     - +11
      - 0
 
 The units keep the late decisions away from wide logic. Counters that T3 changes store the T3
 event in a register and count it one cycle later, while the limits are compared one cycle ahead
 for each value that the stored event can take. The MSHR file and the WBB apply their commands
 one cycle late and show the waiting command in their status, and the data banks drive their
-macros from registers in copies.
+macros from registers in copies. The read tracker applies a bypass, an issue hand-over and the
+head bit of a new read one cycle late, through one register per group of eight entries, and
+every reader merges them. The ingress works out the next state of every entry as if nothing
+were accepted, so the slot choice only selects among prepared results, and the victim choice
+finds the oldest SRRIP candidate from one candidate mask per RRPV value.
 
-The changes measured above are these. The read tracker applies a bypass, and the head bit of a
-new read, one cycle late. The decision loads only one register per group of eight entries, and
-in the next cycle the registered masks are merged into the head and issued bits that every
-reader uses. Its head lookup is a one-hot compare instead of a 128:1 mux, and its allocation
-limit flags are worked out for both values of the allocation. The ingress works out the next
-state of every entry as if nothing were accepted, and prepares the tail bits and the spare count
-step for an AR and for an AW, so the slot choice only selects among them. The victim choice
-finds the oldest SRRIP candidate from one candidate mask per RRPV value instead of a compare
-chain over the 16 ways.
+The changes measured above are these. None of them adds a cycle to a request, so the unloaded
+read hit still takes 9 cycles from the AR handshake to RVALID and an all-hit stream still gets
+1.0 requests per cycle (``test_perf`` in ``make test``, default build).
+
+* Responses. The data banks show the tracker index of every bank's line beside the picked line,
+  and the tracker looks up all four bank lines, the fill slot line and the WBB line in parallel.
+  The bank pick, whose select also drives the 512-bit line mux, and the source pick then only
+  select among the results. The entry of the arriving line is taken from the lookups' one-hot
+  masks in the same way. The successor masks are registered per source, so the bypass decision
+  gates 16 group registers per source instead of selecting among 128-bit masks, and the skid
+  and path counts are worked out with and without a pushed beat. The issue hand-over takes the
+  successor's index with the one-hot pick from a ``next_r`` field instead of comparing the
+  issue index with every entry, and is applied a cycle late like the bypass. The next
+  round-robin start is found from the eligible mask instead of from the pick, and the held
+  counts of the allocation limits are stepped bit by bit ahead of the allocation select.
+* Tag pipeline. T1 works out the allocating partition, its way mask without the join ways, the
+  join partition, the owner of every line as a one-hot mask and the lines of the allocating and
+  join partitions, and registers them. The register file's fan-out into T2 and the owner
+  compares no longer sit in front of the victim choice. The register-write replay window is
+  unchanged, as explained in the tag pipeline document.
+* Registers. Every statistics counter has its own incrementer, so no 16:1 partition mux sits in
+  front of a 32-bit carry chain, and a write merges its strobes with a copy of the old value
+  taken in the setup phase instead of with the read mux of the access phase. A counter read
+  still includes the events decided at T3 at least two cycles before the setup phase.
 
 The synthesis tool relaxes the whole clock once one path misses it by far, so the slack of a unit
-moves by up to about 200 ps, and at the layout size by more, from one run to the next on nearly
-the same RTL. For example, ``make synth`` and ``make synth-small`` on the RTL just before the
-allocation limit change, with the same ingress RTL as above, gave the ingress +15 ps and +98 ps
-with no failing endpoint. In the runs above the ingress misses on paths from the registered T3
-result through the dependency release to the issue eligibility, and at the layout size from the
-acceptance into the age matrix row of the new entry. The responses miss from the bank's read data
-through the source pick and the bypass decision to the bypass group registers and the skid count.
-The tag pipeline misses in its T3 choice on a path that starts at the join partition register,
-whose fan-out into the T2 candidate mask takes about 600 ps. These are not fixed yet. The RTL of
-``u_wbb`` and ``u_regs`` did not change in this round, and their misses above have not been
-looked into.
+moves by up to about 200 ps from one run to the next on nearly the same RTL, and at the layout
+size by more. Over the eleven ``make synth`` runs made while these changes went in, the data
+banks, whose RTL only gained two outputs, ranged from -203 ps to +116 ps, and the WBB, whose RTL
+did not change, from -131 ps to +192 ps. Logic that equals other logic can also end up behind
+the other logic's buffers. In one run a select of the lookups' tracker indices, which equals
+the index in the picked line, was timed through the line mux's select tree, so the arriving
+entry is taken from one-hot masks instead.
+
+The target of 0 ps is not met in these runs. At full size the ingress misses on a path from
+the WBB read command into its WBB wake credit, the MSHR file inside its AR queue, and the data
+banks on the path from the WBB read command through the source pick of the responses to a
+bank's result queue. The responses miss by 16 ps on the issue pick through the link of a new
+read into ``new_head_r``. At the layout size the responses miss on the issue pick into the
+tracker index of the buffer read stage and into the next round-robin start, and on the AR user
+bits through the allocation into the unmet sum of the allocation limits. The registers miss on
+the APB read mux from PADDR, which arrives 940 ps into the cycle, to PRDATA and to the merge
+copy. The tag pipeline and, at full size, the registers pass. The issue pick and the APB read
+mux are where the next round of work should go.

@@ -72,7 +72,7 @@ Data comes from the banks (hits), the fill slots (read targets of a fill) and th
 
 A line whose entry heads its chain goes straight to the R path (the bypass) when no buffer read is in flight and at most one beat is waiting in the path. An unloaded hit taken in cycle c is therefore valid on R in cycle c+1. Any other line is read back from the buffer at its tracker index when the entry issues.
 
-The bypass decision is the tight path of the unit, so we keep the source pick and the bank pick out of it as far as we can. The data banks show the tracker index of the line of each of the four banks (``i_bank_trackers``) beside the picked line, and which bank was picked (``i_bank_picked``). The pick also selects the 512-bit line, so its select has a large fan-out and arrives too late for a lookup behind it. The tracker therefore runs six lookups in parallel, one per bank, one for the fill slots and one for the WBB, each giving the head bit, ID, partition and successor mask of its line. The bank pick and the source pick then only select among the six results. The head bit is found by a one-hot compare of the tracker index with every entry rather than by a 128:1 mux, and the ID and partition are taken with the same one-hot mask. Every line without an error is written to the buffer, also when it takes the bypass, because the write enable then does not wait for the decision and a bypassed entry never reads its line back.
+The bypass decision is the tight path of the unit, so we keep the source pick and the bank pick out of it as far as we can. The data banks show the tracker index of the line of each of the four banks (``i_bank_trackers``) beside the picked line, and which bank was picked (``i_bank_picked``). The pick also selects the 512-bit line, so its select has a large fan-out and arrives too late for a lookup behind it. The tracker therefore runs six lookups in parallel, one per bank, one for the fill slots and one for the WBB, each giving the head bit, ID, partition and successor mask of its line. The bank pick and the source pick then only select among the six results. The entry whose data arrived, for the data, zero and error bits, is found in the same way from the six tracker indices rather than from the index in the picked line. The head bit is found by a one-hot compare of the tracker index with every entry rather than by a 128:1 mux, and the ID and partition are taken with the same one-hot mask. Every line without an error is written to the buffer, also when it takes the bypass, because the write enable then does not wait for the decision and a bypassed entry never reads its line back.
 
 R path
 ~~~~~~
@@ -81,7 +81,7 @@ An eligible entry is a valid chain head with its data present that has beats lef
 
 The path holds at most three beats, counted from issue to the R handshake. Issue needs fewer than three, and a bypass also needs fewer than two and no buffer read in flight. The count is a register, so neither decision depends on RREADY, and with RREADY held high the unit still sends one beat per cycle. The next path count and skid count are worked out both with and without a pushed beat, and the bypass decision only selects one of them.
 
-None of these changes adds a cycle. A line taken in cycle c is still valid on R in cycle c+1 (``unloaded_hit`` below), the unloaded read hit of the slice still takes 9 cycles from the AR handshake to RVALID, and an all-hit stream still gets one request per cycle (``test_perf`` on the default build). The free skid entry is written in every cycle, so the enable of its 512 data bits comes from registers, and only the write pointer waits for the push.
+None of these changes adds a cycle. A line taken in cycle c is still valid on R in cycle c+1 (``unloaded_hit`` below), the unloaded read hit of the slice still takes 9 cycles from the AR handshake to RVALID, and an all-hit stream still gets one request per cycle (``test_perf`` in ``make test``, default build). The free skid entry is written in every cycle, so the enable of its 512 data bits comes from registers, and only the write pointer waits for the push.
 
 Normal reads return one beat with RLAST set. An entry allocated with the error flag (an AxLEN other than zero) needs no data. It returns AxLEN+1 SLVERR beats with zero data and RLAST on the last, and it waits for its turn in its ID chain like any other read. Between its beats, other chains can issue.
 
