@@ -186,6 +186,8 @@ module crl_read_tracker
   end
 
   // Issue pick
+  // An entry is released only after its last beat has issued, and its issued bit stays set
+  // until it is allocated again, so the pick needs no valid bit.
   entry_mask_t eligible;
   entry_mask_t eligible_upper;
   entry_mask_t issue_onehot;
@@ -196,7 +198,7 @@ module crl_read_tracker
   part_t       issue_part;
 
   always_comb begin
-    eligible       = valid_r & head_now & ready_r & ~issued_now;
+    eligible       = head_now & ready_r & ~issued_now;
     eligible_upper = eligible & rotate_mask_r;
     issue_onehot   = (eligible_upper != '0) ? lowest_set(eligible_upper) : lowest_set(eligible);
     issue_fire     = i_issue_enable && (eligible != '0);
@@ -455,7 +457,7 @@ module crl_read_tracker
   logic [      PARTS-1:0] held_below;
   logic [      PARTS-1:0] held_below_up;
   logic [      PARTS-1:0] held_at_most;
-  logic [    COUNT_W-1:0] held_nxt       [PARTS];
+  logic [    COUNT_W-1:0] held_nxt        [PARTS];
   logic [    COUNT_W-1:0] free_count_nxt;
   logic [UNMET_SUM_W-1:0] unmet_sum_nxt;
   logic                   unmet_down;
@@ -463,26 +465,38 @@ module crl_read_tracker
   logic                   free_up;
   logic                   free_down;
   logic [            4:0] free_beyond;
-  logic [      PARTS-1:0] alloc_part_if  [    2];
-  logic [      PARTS-1:0] part_up_if     [    2];
-  logic [      PARTS-1:0] part_down_if   [    2];
+  logic [      PARTS-1:0] alloc_part_if   [    2];
+  logic [      PARTS-1:0] part_up_if      [    2];
+  logic [      PARTS-1:0] part_down_if    [    2];
   logic [            1:0] unmet_down_if;
   logic [            1:0] unmet_up_if;
   logic [            1:0] free_up_if;
   logic [            1:0] free_down_if;
   logic [            1:0] free_left_if;
   logic [            1:0] free_ahead_if;
-  logic [            2:0] step_if        [    2];
-  logic [      PARTS-1:0] held_below_if  [    2];
-  logic [      PARTS-1:0] part_ok_if     [    2];
+  logic [            2:0] step_if         [    2];
+  logic [      PARTS-1:0] held_below_if   [    2];
+  logic [      PARTS-1:0] part_ok_if      [    2];
 
-  // Held count steps and compares, from registers
+  // Count steps and held count compares, from registers
   // The steps are written bit by bit, so that synthesis keeps them ahead of the late
   // allocation select instead of merging them into one adder behind it.
-  logic [    COUNT_W-1:0] held_up        [PARTS];
-  logic [    COUNT_W-1:0] held_down      [PARTS];
+  logic [    COUNT_W-1:0] held_up         [PARTS];
+  logic [    COUNT_W-1:0] held_down       [PARTS];
+  logic [    COUNT_W-1:0] free_count_up;
+  logic [    COUNT_W-1:0] free_count_down;
+  logic [UNMET_SUM_W-1:0] unmet_sum_up;
+  logic [UNMET_SUM_W-1:0] unmet_sum_down;
 
   always_comb begin
+    for (int b = 0; b < COUNT_W; b++) begin
+      free_count_up[b]   = free_count_r[b] ^ (&(free_count_r | ~COUNT_W'((1 << b) - 1)));
+      free_count_down[b] = free_count_r[b] ^ !(|(free_count_r & COUNT_W'((1 << b) - 1)));
+    end
+    for (int b = 0; b < UNMET_SUM_W; b++) begin
+      unmet_sum_up[b]   = unmet_sum_r[b] ^ (&(unmet_sum_r | ~UNMET_SUM_W'((1 << b) - 1)));
+      unmet_sum_down[b] = unmet_sum_r[b] ^ !(|(unmet_sum_r & UNMET_SUM_W'((1 << b) - 1)));
+    end
     for (int p = 0; p < PARTS; p++) begin
       for (int b = 0; b < COUNT_W; b++) begin
         held_up[p][b]   = held_r[p][b] ^ (&(held_r[p] | ~COUNT_W'((1 << b) - 1)));
@@ -520,12 +534,12 @@ module crl_read_tracker
       else held_nxt[p] = held_r[p];
     end
 
-    if (free_up) free_count_nxt = free_count_r + 1'b1;
-    else if (free_down) free_count_nxt = free_count_r - 1'b1;
+    if (free_up) free_count_nxt = free_count_up;
+    else if (free_down) free_count_nxt = free_count_down;
     else free_count_nxt = free_count_r;
 
-    if (unmet_up && !unmet_down) unmet_sum_nxt = unmet_sum_r + 1'b1;
-    else if (unmet_down && !unmet_up) unmet_sum_nxt = unmet_sum_r - 1'b1;
+    if (unmet_up && !unmet_down) unmet_sum_nxt = unmet_sum_up;
+    else if (unmet_down && !unmet_up) unmet_sum_nxt = unmet_sum_down;
     else unmet_sum_nxt = unmet_sum_r;
   end
 
@@ -718,6 +732,8 @@ module crl_read_tracker
   a_bypass_bank_picked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_bypass_lookup[BANK_LOOKUPS-1:0] & ~i_bank_picked) == '0);
+  a_eligible_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (eligible & ~valid_r) == '0);
   a_rotate_after_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_fire |=> rotate_mask_r == ~((entry_mask_t'(2) << $past(
