@@ -61,6 +61,7 @@ module crl_read_tracker
   localparam int unsigned GROUP_SHIFT = $clog2(GROUP);
   localparam int unsigned SUPER = (GROUPS < 4) ? GROUPS : 4;
   localparam int unsigned SUPERS = GROUPS / SUPER;
+  localparam int unsigned SUPERS2 = 2 * SUPERS;
   localparam int unsigned HALF = (GROUP < 4) ? GROUP : GROUP / 2;
   localparam int unsigned HALVES = GROUP / HALF;
   localparam int unsigned COMPARE_W = (COUNT_W > UNMET_SUM_W) ? COUNT_W : UNMET_SUM_W;
@@ -104,6 +105,34 @@ module crl_read_tracker
       member_lower = lower_member(member);
       for (int i = 0; i < GROUP; i++) begin
         lowest_set[g*GROUP+i] = group_any[g] && !group_lower[g] && member[i] && !member_lower[i];
+      end
+    end
+  endfunction
+
+  // Round-robin pick, the lowest bit of the upper mask or else of the whole mask. Both masks
+  // are searched as one of twice the size, upper first, so the choice between them is made per
+  // group instead of by a select of 128 entries.
+  function automatic entry_mask_t rotate_pick(input entry_mask_t upper, input entry_mask_t all);
+    logic [2*ENTRIES-1:0] both;
+    logic [ 2*GROUPS-1:0] group_any;
+    logic [ 2*GROUPS-1:0] group_lower;
+    logic [  SUPERS2-1:0] super_any;
+    logic [    GROUP-1:0] member;
+    logic [    GROUP-1:0] member_lower;
+    both = {all, upper};
+    for (int g = 0; g < 2 * GROUPS; g++) group_any[g] = |both[g*GROUP+:GROUP];
+    for (int u = 0; u < SUPERS2; u++) super_any[u] = |group_any[u*SUPER+:SUPER];
+    for (int g = 0; g < 2 * GROUPS; g++) begin
+      group_lower[g] = ((super_any & SUPERS2'((1 << (g / SUPER)) - 1)) != '0) ||
+          ((group_any[(g/SUPER)*SUPER+:SUPER] & SUPER'((1 << (g % SUPER)) - 1)) != '0);
+    end
+    rotate_pick = '0;
+    for (int g = 0; g < 2 * GROUPS; g++) begin
+      member = both[g*GROUP+:GROUP];
+      member_lower = lower_member(member);
+      for (int i = 0; i < GROUP; i++) begin
+        rotate_pick[(g%GROUPS)*GROUP+i] |= group_any[g] && !group_lower[g] && member[i] &&
+            !member_lower[i];
       end
     end
   endfunction
@@ -200,7 +229,7 @@ module crl_read_tracker
   always_comb begin
     eligible       = head_now & ready_r & ~issued_now;
     eligible_upper = eligible & rotate_mask_r;
-    issue_onehot   = (eligible_upper != '0) ? lowest_set(eligible_upper) : lowest_set(eligible);
+    issue_onehot   = rotate_pick(eligible_upper, eligible);
     issue_fire     = i_issue_enable && (eligible != '0);
     issue_last     = |(issue_onehot & last_r);
     issue_going    = i_issue_enable ? issue_onehot : '0;
@@ -732,6 +761,13 @@ module crl_read_tracker
   a_bypass_bank_picked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_bypass_lookup[BANK_LOOKUPS-1:0] & ~i_bank_picked) == '0);
+  a_rotate_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_onehot == ((eligible_upper != '0) ? lowest_set(
+      eligible_upper
+  ) : lowest_set(
+      eligible
+  )));
   a_eligible_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (eligible & ~valid_r) == '0);
   a_rotate_after_pick :
