@@ -77,7 +77,7 @@ The bypass decision is the tight path of the unit, so we keep the source pick an
 R path
 ~~~~~~
 
-An eligible entry is a valid chain head with its data present that has beats left to issue. One eligible entry is picked per cycle in round-robin order over the 128 entries, starting after the entry picked last. The pick is a one-hot mask. We find it in two levels (the first of 16 groups of 8 entries, and the first entry in every group in parallel), and the ID, partition and beat count of the picked entry are selected with that mask. The mask of entries after the pick, which starts the next search, is formed from the one-hot in the same two levels. If its data is in the buffer, the buffer is read in that cycle, and the next cycle the beat moves to the R register, or to a two-beat skid buffer behind it when the R register is busy. RVALID and the payload are held until RREADY.
+An eligible entry is a valid chain head with its data present that has beats left to issue. One eligible entry is picked per cycle in round-robin order over the 128 entries, starting after the entry picked last. The pick is a one-hot mask. The eligible entries after the last pick and all eligible entries are searched as one mask of 256 entries, the first part first, so the choice between the two is made per group of eight rather than per entry. We find the first group over groups of four groups, and the first entry in every group in parallel over its two halves, which keeps every OR chain short even where synthesis shares terms. The ID, partition and beat count of the picked entry are selected with the one-hot mask. The mask of entries after the pick, which starts the next search, is formed in the same way from the eligible mask itself, so it does not wait for the pick. If its data is in the buffer, the buffer is read in that cycle, and the next cycle the beat moves to the R register, or to a two-beat skid buffer behind it when the R register is busy. RVALID and the payload are held until RREADY.
 
 The path holds at most three beats, counted from issue to the R handshake. Issue needs fewer than three, and a bypass also needs fewer than two and no buffer read in flight. The count is a register, so neither decision depends on RREADY, and with RREADY held high the unit still sends one beat per cycle. The next path count and skid count are worked out both with and without a pushed beat, and the bypass decision only selects one of them.
 
@@ -88,7 +88,7 @@ Normal reads return one beat with RLAST set. An entry allocated with the error f
 Assertions
 ~~~~~~~~~~
 
-The modules check that RVALID and the payload hold until RREADY, that the source inputs hold while waiting, that at most one source is taken per cycle, that exactly one bank is shown as picked with a line and that its tracker index is that of the line, that an allocation never lands on a valid entry or a partition without ``o_part_ok``, that the registered ``o_part_ok`` and the registered sum agree with the rule worked out from the counts, that at most one entry is the tail of an ID, that data arrives only for an entry waiting for it, that the path count matches its registers, and that in every cycle the merged head bits equal those an immediate update of the previous cycle would have given. A check model keeps the allocation order of every entry and asserts that no beat is issued while an older read of its ID has not issued.
+The modules check that RVALID and the payload hold until RREADY, that the source inputs hold while waiting, that at most one source is taken per cycle, that exactly one bank is shown as picked with a line and that its tracker index is that of the line, that an allocation never lands on a valid entry or a partition without ``o_part_ok``, that the registered ``o_part_ok`` and the registered sum agree with the rule worked out from the counts, that at most one entry is the tail of an ID, that data arrives only for an entry waiting for it, that the path count matches its registers, that in every cycle the merged head bits equal those an immediate update of the previous cycle would have given, and that the pick and the start of the next search equal those of a plain search. A check model keeps the allocation order of every entry and asserts that no beat is issued while an older read of its ID has not issued.
 
 Unit test
 ~~~~~~~~~
