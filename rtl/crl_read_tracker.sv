@@ -283,17 +283,13 @@ module crl_read_tracker
   entry_mask_t tail_hit;
   entry_mask_t tail_link;
   logic        alloc_link;
-  logic        tail_any;
-  logic        tail_issuing;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       tail_hit[e] = valid_r[e] && !issued_now[e] && !linked_r[e] && (id_r[e] == i_alloc.id);
     end
-    tail_link    = i_alloc_valid ? tail_hit & ~issued_onehot : '0;
-    alloc_link   = tail_link != '0;
-    tail_any     = tail_hit != '0;
-    tail_issuing = (tail_hit & issued_onehot) != '0;
+    tail_link  = i_alloc_valid ? tail_hit & ~issued_onehot : '0;
+    alloc_link = tail_link != '0;
   end
 
   // Head hand-over
@@ -357,7 +353,6 @@ module crl_read_tracker
   logic        [ GROUPS-1:0] bypass_issued_r;
   logic        [ GROUPS-1:0] bypass_head_r       [SOURCES];
   logic        [ GROUPS-1:0] new_head_r;
-  logic        [ GROUPS-1:0] new_head_issue_r;
   logic        [ GROUPS-1:0] data_group;
   logic        [ GROUPS-1:0] free_group;
   entry_mask_t               lookup_pass         [LOOKUPS];
@@ -373,8 +368,7 @@ module crl_read_tracker
       for (int k = 0; k < SOURCES; k++) begin
         bypass_head[e] |= bypass_head_r[k][e/GROUP] && bypass_next_r[k][e];
       end
-      head_now[e] = head_r[e] || bypass_head[e] ||
-          ((new_head_r[e/GROUP] || new_head_issue_r[e/GROUP]) && new_entry_r[e]) ||
+      head_now[e] = head_r[e] || bypass_head[e] || (new_head_r[e/GROUP] && new_entry_r[e]) ||
           (issue_head_r[e/GROUP] && issue_next_r[e]);
       issued_now[e] = issued_r[e] || (bypass_issued_r[e/GROUP] && bypass_entry_r[e]);
     end
@@ -412,16 +406,12 @@ module crl_read_tracker
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bypass_issued_r  <= '0;
-      new_head_r       <= '0;
-      new_head_issue_r <= '0;
+      bypass_issued_r <= '0;
+      new_head_r      <= '0;
       for (int k = 0; k < SOURCES; k++) bypass_head_r[k] <= '0;
     end else begin
       bypass_issued_r <= i_data_bypass ? data_group : '0;
-      // A new read whose tail issues its last beat now heads its chain at once. That case
-      // waits for the issue pick, so it loads group registers of its own.
-      new_head_r <= (i_alloc_valid && (!tail_any || alloc_behind_bypass)) ? free_group : '0;
-      new_head_issue_r <= (i_alloc_valid && tail_issuing) ? free_group : '0;
+      new_head_r <= (i_alloc_valid && (!alloc_link || alloc_behind_bypass)) ? free_group : '0;
       for (int k = 0; k < SOURCES; k++) begin
         for (int g = 0; g < GROUPS; g++) begin
           bypass_head_r[k][g] <= source_bypass[k] && (source_pass[k][g*GROUP+:GROUP] != '0);
