@@ -148,8 +148,8 @@ The figures below were measured with ``make synth`` and ``make synth-small`` on 
      - Full size (``make synth``)
      - Layout size (``make synth-small``)
    * - Cells
-     - 395,661
-     - 326,075
+     - 397,633
+     - 326,082
    * - Flops
      - 75,548
      - 69,919
@@ -160,17 +160,17 @@ The figures below were measured with ``make synth`` and ``make synth-small`` on 
      - 377
      - 143
    * - Area (um2)
-     - 885,785
-     - 159,396
+     - 885,881
+     - 159,425
    * - Worst slack (ps)
-     - -106
-     - -146
+     - -141
+     - +6
    * - Total negative slack (ps)
-     - -3,284
-     - -8,242
+     - -958
+     - 0
    * - Layout estimate (ps)
-     - +3
-     - +12
+     - +11
+     - +35
 
 Worst slack and failing endpoints of each unit. A path belongs to the unit of its endpoint. The
 first two columns are from ``make synth`` on the RTL before the changes described below, and
@@ -189,65 +189,65 @@ the others from ``make synth`` and ``make synth-small`` on the final RTL.
    * - u_ingress
      - -61
      - 43
-     - -106
-     - 15
-     - -13
-     - 4
+     - -95
+     - 5
+     - +88
+     - 0
    * - u_tag_pipe
      - -198
      - 56
-     - +98
+     - +97
      - 0
-     - +118
+     - +156
      - 0
    * - u_mshr_file
      - +301
      - 0
-     - -95
-     - 43
-     - +200
+     - +82
+     - 0
+     - +62
      - 0
    * - u_data_banks
      - +382
      - 0
-     - -56
-     - 4
-     - +100
+     - -141
+     - 17
+     - +57
      - 0
    * - u_wbb
      - +217
      - 0
-     - +12
+     - +39
      - 0
-     - +11
+     - +32
      - 0
    * - u_responses
      - -232
      - 179
-     - -16
-     - 7
-     - -118
-     - 152
+     - -24
+     - 4
+     - +45
+     - 0
    * - u_regs
      - -112
      - 62
-     - +149
+     - +171
      - 0
-     - -146
-     - 25
+     - +6
+     - 0
    * - top
      - +245
      - 0
-     - +35
+     - +26
      - 0
-     - +141
+     - +203
      - 0
    * - ports
      - +307
      - 0
-     - +236
+     - +390
      - 0
-     - +11
+     - +254
      - 0
 
 The units keep the late decisions away from wide logic. Counters that T3 changes store the T3
@@ -287,20 +287,20 @@ read hit still takes 9 cycles from the AR handshake to RVALID and an all-hit str
 
 The synthesis tool relaxes the whole clock once one path misses it by far, so the slack of a unit
 moves by up to about 200 ps from one run to the next on nearly the same RTL, and at the layout
-size by more. Over the eleven ``make synth`` runs made while these changes went in, the data
+size by more. Over the fourteen ``make synth`` runs made while these changes went in, the data
 banks, whose RTL only gained two outputs, ranged from -203 ps to +116 ps, and the WBB, whose RTL
-did not change, from -131 ps to +192 ps. Logic that equals other logic can also end up behind
+did not change, from -131 ps to +192 ps. The ``make synth-small`` runs on the last six
+versions of the RTL gave worst slacks between -306 ps and +6 ps. Logic that equals other logic can also end up behind
 the other logic's buffers. In one run a select of the lookups' tracker indices, which equals
 the index in the picked line, was timed through the line mux's select tree, so the arriving
 entry is taken from one-hot masks instead.
 
-The target of 0 ps is not met in these runs. At full size the ingress misses on a path from
-the WBB read command into its WBB wake credit, the MSHR file inside its AR queue, and the data
-banks on the path from the WBB read command through the source pick of the responses to a
-bank's result queue. The responses miss by 16 ps on the issue pick through the link of a new
-read into ``new_head_r``. At the layout size the responses miss on the issue pick into the
-tracker index of the buffer read stage and into the next round-robin start, and on the AR user
-bits through the allocation into the unmet sum of the allocation limits. The registers miss on
-the APB read mux from PADDR, which arrives 940 ps into the cycle, to PRDATA and to the merge
-copy. The tag pipeline and, at full size, the registers pass. The issue pick and the APB read
-mux are where the next round of work should go.
+At the layout size every unit meets the clock, with 6 ps to spare. At full size the target of
+0 ps is not met. The data banks miss on a path from the MSHR file's command register through
+the fill slot's read line, the source pick of the responses and the ready back to a bank's
+result queue, and the ingress misses from its T3 result register into the issue eligibility.
+The responses miss by 24 ps on the issue pick through the link of a new read into
+``new_head_r``. The tag pipeline and the registers pass at both sizes. Given the spread above,
+none of these margins is safe. The ready path through the source pick, the issue pick and the
+APB read mux (PADDR arrives 940 ps into the cycle), which missed in earlier runs at the layout
+size, are where the next round of work should go.
