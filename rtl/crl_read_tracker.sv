@@ -6,7 +6,8 @@
 module crl_read_tracker
   import crl_pkg::*;
 #(
-    parameter int unsigned LOOKUPS = 3,
+    parameter int unsigned LOOKUPS = BANKS + 2,
+    parameter int unsigned BANK_LOOKUPS = BANKS,
     parameter int unsigned ENTRIES = TRACKERS
 ) (
     input logic i_clk,
@@ -18,11 +19,14 @@ module crl_read_tracker
     output tracker_idx_t               o_free_index,
     output logic           [PARTS-1:0] o_part_ok,
 
-    // Chain state of the lines the sources offer
-    input  tracker_idx_t               i_lookup_index[LOOKUPS],
-    output logic         [LOOKUPS-1:0] o_lookup_head,
-    output axi_id_t                    o_lookup_id   [LOOKUPS],
-    output part_t                      o_lookup_part [LOOKUPS],
+    // Chain state of the lines the sources offer, the bank picked and the lookup of the line
+    // taken. The first BANK_LOOKUPS lookups are the lines of the banks.
+    input  tracker_idx_t                    i_lookup_index  [LOOKUPS],
+    input  logic         [BANK_LOOKUPS-1:0] i_bank_picked,
+    input  logic         [     LOOKUPS-1:0] i_arrival_lookup,
+    output logic         [     LOOKUPS-1:0] o_lookup_head,
+    output axi_id_t                         o_lookup_id     [LOOKUPS],
+    output part_t                           o_lookup_part   [LOOKUPS],
 
     // Data and prefetch completion
     input logic                       i_data_valid,
@@ -54,39 +58,97 @@ module crl_read_tracker
   localparam logic [COUNT_W-1:0] PART_MIN = COUNT_W'(TRACKER_PART_MIN);
   localparam int unsigned GROUP = (ENTRIES < 8) ? ENTRIES : 8;
   localparam int unsigned GROUPS = ENTRIES / GROUP;
+  localparam int unsigned GROUP_SHIFT = $clog2(GROUP);
+  localparam int unsigned SUPER = (GROUPS < 4) ? GROUPS : 4;
+  localparam int unsigned SUPERS = GROUPS / SUPER;
+  localparam int unsigned SUPERS2 = 2 * SUPERS;
+  localparam int unsigned HALF = (GROUP < 4) ? GROUP : GROUP / 2;
+  localparam int unsigned HALVES = GROUP / HALF;
   localparam int unsigned COMPARE_W = (COUNT_W > UNMET_SUM_W) ? COUNT_W : UNMET_SUM_W;
+  localparam int unsigned SOURCES = LOOKUPS - BANK_LOOKUPS + 1;
 
   typedef logic [ENTRIES-1:0] entry_mask_t;
+
+  // Groups below each group that hold a set bit, found over groups of four groups first, so
+  // no OR chain runs over all 16 groups even when synthesis shares terms
+  function automatic logic [GROUPS-1:0] lower_any(input logic [GROUPS-1:0] group_any);
+    logic [SUPERS-1:0] super_any;
+    for (int u = 0; u < SUPERS; u++) super_any[u] = |group_any[u*SUPER+:SUPER];
+    for (int g = 0; g < GROUPS; g++) begin
+      lower_any[g] = ((super_any & SUPERS'((1 << (g / SUPER)) - 1)) != '0) ||
+          ((group_any[(g/SUPER)*SUPER+:SUPER] & SUPER'((1 << (g % SUPER)) - 1)) != '0);
+    end
+  endfunction
+
+  // Members below each member of a group that are set, found over halves of the group in the
+  // same way
+  function automatic logic [GROUP-1:0] lower_member(input logic [GROUP-1:0] member);
+    logic [HALVES-1:0] half_any;
+    for (int h = 0; h < HALVES; h++) half_any[h] = |member[h*HALF+:HALF];
+    for (int i = 0; i < GROUP; i++) begin
+      lower_member[i] = ((half_any & HALVES'((1 << (i / HALF)) - 1)) != '0) ||
+          ((member[(i/HALF)*HALF+:HALF] & HALF'((1 << (i % HALF)) - 1)) != '0);
+    end
+  endfunction
 
   // Lowest set bit as a one-hot mask. The group is found first, and the bit within every
   // group in parallel, so the depth grows with log2 of the entry count.
   function automatic entry_mask_t lowest_set(input entry_mask_t mask);
     logic [GROUPS-1:0] group_any;
-    logic [GROUPS-1:0] group_first;
+    logic [GROUPS-1:0] group_lower;
     logic [ GROUP-1:0] member;
+    logic [ GROUP-1:0] member_lower;
     for (int g = 0; g < GROUPS; g++) group_any[g] = |mask[g*GROUP+:GROUP];
-    for (int g = 0; g < GROUPS; g++) begin
-      group_first[g] = group_any[g] && ((group_any & GROUPS'((1 << g) - 1)) == '0);
-    end
+    group_lower = lower_any(group_any);
     for (int g = 0; g < GROUPS; g++) begin
       member = mask[g*GROUP+:GROUP];
+      member_lower = lower_member(member);
       for (int i = 0; i < GROUP; i++) begin
-        lowest_set[g*GROUP+i] = group_first[g] && member[i] &&
-            ((member & GROUP'((1 << i) - 1)) == '0);
+        lowest_set[g*GROUP+i] = group_any[g] && !group_lower[g] && member[i] && !member_lower[i];
       end
     end
   endfunction
 
-  // Entries strictly above the one-hot bit, in the same two levels
-  function automatic entry_mask_t above(input entry_mask_t onehot);
-    logic [GROUPS-1:0] group_hit;
-    logic [ GROUP-1:0] member;
-    for (int g = 0; g < GROUPS; g++) group_hit[g] = |onehot[g*GROUP+:GROUP];
-    for (int g = 0; g < GROUPS; g++) begin
-      member = onehot[g*GROUP+:GROUP];
+  // Round-robin pick, the lowest bit of the upper mask or else of the whole mask. Both masks
+  // are searched as one of twice the size, upper first, so the choice between them is made per
+  // group instead of by a select of 128 entries.
+  function automatic entry_mask_t rotate_pick(input entry_mask_t upper, input entry_mask_t all);
+    logic [2*ENTRIES-1:0] both;
+    logic [ 2*GROUPS-1:0] group_any;
+    logic [ 2*GROUPS-1:0] group_lower;
+    logic [  SUPERS2-1:0] super_any;
+    logic [    GROUP-1:0] member;
+    logic [    GROUP-1:0] member_lower;
+    both = {all, upper};
+    for (int g = 0; g < 2 * GROUPS; g++) group_any[g] = |both[g*GROUP+:GROUP];
+    for (int u = 0; u < SUPERS2; u++) super_any[u] = |group_any[u*SUPER+:SUPER];
+    for (int g = 0; g < 2 * GROUPS; g++) begin
+      group_lower[g] = ((super_any & SUPERS2'((1 << (g / SUPER)) - 1)) != '0) ||
+          ((group_any[(g/SUPER)*SUPER+:SUPER] & SUPER'((1 << (g % SUPER)) - 1)) != '0);
+    end
+    rotate_pick = '0;
+    for (int g = 0; g < 2 * GROUPS; g++) begin
+      member = both[g*GROUP+:GROUP];
+      member_lower = lower_member(member);
       for (int i = 0; i < GROUP; i++) begin
-        above[g*GROUP+i] = ((group_hit & GROUPS'((1 << g) - 1)) != '0) ||
-            ((member & GROUP'((1 << i) - 1)) != '0);
+        rotate_pick[(g%GROUPS)*GROUP+i] |= group_any[g] && !group_lower[g] && member[i] &&
+            !member_lower[i];
+      end
+    end
+  endfunction
+
+  // Entries above the lowest set bit, in the same two levels. It is found from the mask
+  // itself, so the start of the next search does not wait for the pick.
+  function automatic entry_mask_t above_lowest(input entry_mask_t mask);
+    logic [GROUPS-1:0] group_any;
+    logic [GROUPS-1:0] group_lower;
+    logic [ GROUP-1:0] member_lower;
+    for (int g = 0; g < GROUPS; g++) group_any[g] = |mask[g*GROUP+:GROUP];
+    group_lower = lower_any(group_any);
+    for (int g = 0; g < GROUPS; g++) begin
+      member_lower = lower_member(mask[g*GROUP+:GROUP]);
+      for (int i = 0; i < GROUP; i++) begin
+        above_lowest[g*GROUP+i] = group_lower[g] || member_lower[i];
       end
     end
   endfunction
@@ -137,16 +199,24 @@ module crl_read_tracker
   // because the bypass decision waits for it and the source line index arrives late.
   entry_mask_t lookup_onehot[LOOKUPS];
 
+  // The ID and partition are taken with the same one-hot mask, so the late index drives one
+  // decoder only.
   always_comb begin
     for (int k = 0; k < LOOKUPS; k++) begin
       lookup_onehot[k] = entry_mask_t'(1) << i_lookup_index[k];
       o_lookup_head[k] = |(head_now & lookup_onehot[k]);
-      o_lookup_id[k]   = id_r[i_lookup_index[k]];
-      o_lookup_part[k] = part_r[i_lookup_index[k]];
+      o_lookup_id[k]   = '0;
+      o_lookup_part[k] = '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        o_lookup_id[k] |= lookup_onehot[k][e] ? id_r[e] : '0;
+        o_lookup_part[k] |= lookup_onehot[k][e] ? part_r[e] : '0;
+      end
     end
   end
 
   // Issue pick
+  // An entry is released only after its last beat has issued, and its issued bit stays set
+  // until it is allocated again, so the pick needs no valid bit.
   entry_mask_t eligible;
   entry_mask_t eligible_upper;
   entry_mask_t issue_onehot;
@@ -157,9 +227,9 @@ module crl_read_tracker
   part_t       issue_part;
 
   always_comb begin
-    eligible       = valid_r & head_now & ready_r & ~issued_now;
+    eligible       = head_now & ready_r & ~issued_now;
     eligible_upper = eligible & rotate_mask_r;
-    issue_onehot   = (eligible_upper != '0) ? lowest_set(eligible_upper) : lowest_set(eligible);
+    issue_onehot   = rotate_pick(eligible_upper, eligible);
     issue_fire     = i_issue_enable && (eligible != '0);
     issue_last     = |(issue_onehot & last_r);
     issue_going    = i_issue_enable ? issue_onehot : '0;
@@ -181,16 +251,23 @@ module crl_read_tracker
   assign o_issue_error = |(issue_onehot & error_r);
 
   // Completions
+  // The entry of the line taken is selected from the one-hot masks of the lookups, because
+  // the tracker index of the line itself comes after the bank pick's wide line mux. Note that
+  // a select of the lookup indices would not do, because synthesis finds it equal to the index
+  // in the picked line and shares the line mux with it.
   entry_mask_t data_onehot;
   entry_mask_t ack_onehot;
   entry_mask_t release_onehot;
   entry_mask_t issued_onehot;
 
   always_comb begin
-    data_onehot    = i_data_valid ? entry_mask_t'(1) << i_data_tracker : '0;
-    ack_onehot     = i_prefetch_ack_valid ? entry_mask_t'(1) << i_prefetch_ack : '0;
+    data_onehot = '0;
+    for (int k = 0; k < LOOKUPS; k++) begin
+      data_onehot |= i_arrival_lookup[k] ? lookup_onehot[k] : '0;
+    end
+    ack_onehot = i_prefetch_ack_valid ? entry_mask_t'(1) << i_prefetch_ack : '0;
     release_onehot = i_free_valid ? entry_mask_t'(1) << i_free_index : '0;
-    issued_onehot  = issue_going & last_r;
+    issued_onehot = issue_going & last_r;
   end
 
   // Single beat left, for the last_r update of a multi-beat issue
@@ -205,7 +282,6 @@ module crl_read_tracker
   // head from the bypass hand-over a cycle later.
   entry_mask_t tail_hit;
   entry_mask_t tail_link;
-  logic        tail_data;
   logic        alloc_link;
 
   always_comb begin
@@ -214,25 +290,49 @@ module crl_read_tracker
     end
     tail_link  = i_alloc_valid ? tail_hit & ~issued_onehot : '0;
     alloc_link = tail_link != '0;
-    tail_data  = (tail_hit & data_onehot) != '0;
   end
 
   // Head hand-over
-  // A finished head hands the head to the entry whose predecessor it is. Every entry that is
-  // valid and not a head has a predecessor, so each compares its own prev_r with the old head,
-  // and the issue pick passes no 128-way mux of next_r.
-  entry_mask_t  issue_pass;
-  entry_mask_t  pass_onehot;
-  logic         issue_hands_over;
-  tracker_idx_t tail_index;
+  // A finished head hands the head to the read linked behind it, whose index it keeps in
+  // next_r. The pick selects that index with its one-hot mask, and the index is decoded and
+  // registered, while the hand-over itself loads one register per group of eight entries. The
+  // hand-over is then applied a cycle late through head_now like the bypass below, so neither
+  // the issue index nor the late hand-over decision fans out to 128 entries.
+  tracker_idx_t              next_r           [ENTRIES];
+  tracker_idx_t              issue_next;
+  logic                      issue_hands_over;
+  tracker_idx_t              tail_index;
+  entry_mask_t               issue_next_r;
+  logic         [GROUPS-1:0] issue_head_r;
 
   always_comb begin
     issue_hands_over = (issued_onehot & linked_r) != '0;
+    issue_next = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      issue_pass[e] = valid_r[e] && !head_now[e] && (prev_r[e] == o_issue_index);
+      issue_next |= issue_onehot[e] ? next_r[e] : '0;
     end
-    pass_onehot = issue_hands_over ? issue_pass : '0;
-    tail_index  = index_of(tail_hit);
+    tail_index = index_of(tail_hit);
+  end
+
+  // A tail that is issued or bypassed in this cycle is not linked, and its next_r is unused
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (i_alloc_valid && tail_hit[e]) next_r[e] <= o_free_index;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_head_r <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        issue_head_r[g] <= issue_hands_over && ((issue_next >> GROUP_SHIFT) == tracker_idx_t'(g));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    issue_next_r <= entry_mask_t'(1) << issue_next;
   end
 
   // Bypass and new head, applied a cycle late
@@ -242,73 +342,87 @@ module crl_read_tracker
   // head_now and issued_now merge them in the next cycle, so every reader sees the same bits
   // as with an immediate update. The group registers differ in their inputs, so synthesis
   // keeps them apart and no register drives more than 8 entries.
+  // The successors of the line of every source are registered as they are, one mask per
+  // source, and the group registers of each source say which of them took the bypass, so the
+  // decision never selects among the 128-bit masks. Only the bank pick, which comes earlier,
+  // selects the successors of the picked bank's line. A new read that links behind the
+  // bypassed tail takes its head through new_head_r.
   entry_mask_t               bypass_entry_r;
-  entry_mask_t               bypass_next_r;
+  entry_mask_t               bypass_next_r       [SOURCES];
   entry_mask_t               new_entry_r;
   logic        [ GROUPS-1:0] bypass_issued_r;
-  logic        [ GROUPS-1:0] bypass_head_r;
+  logic        [ GROUPS-1:0] bypass_head_r       [SOURCES];
   logic        [ GROUPS-1:0] new_head_r;
-  entry_mask_t               data_pass;
-  entry_mask_t               bypass_next;
   logic        [ GROUPS-1:0] data_group;
   logic        [ GROUPS-1:0] free_group;
-  entry_mask_t               lookup_pass      [LOOKUPS];
+  entry_mask_t               lookup_pass         [LOOKUPS];
   logic        [LOOKUPS-1:0] tail_lookup;
-  logic        [ GROUPS-1:0] lookup_next_group[LOOKUPS];
-  logic        [ GROUPS-1:0] bypass_head_nxt;
+  logic                      alloc_behind_bypass;
+  entry_mask_t               source_pass         [SOURCES];
+  logic        [SOURCES-1:0] source_bypass;
+  entry_mask_t               bypass_head;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      head_now[e] = head_r[e] || (bypass_head_r[e/GROUP] && bypass_next_r[e]) ||
-          (new_head_r[e/GROUP] && new_entry_r[e]);
+      bypass_head[e] = 1'b0;
+      for (int k = 0; k < SOURCES; k++) begin
+        bypass_head[e] |= bypass_head_r[k][e/GROUP] && bypass_next_r[k][e];
+      end
+      head_now[e] = head_r[e] || bypass_head[e] || (new_head_r[e/GROUP] && new_entry_r[e]) ||
+          (issue_head_r[e/GROUP] && issue_next_r[e]);
       issued_now[e] = issued_r[e] || (bypass_issued_r[e/GROUP] && bypass_entry_r[e]);
     end
   end
 
-  // A new read linked behind the bypassed tail is its successor
+  // Groups of the line taken and of the lowest free entry
   always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      data_pass[e] = valid_r[e] && !head_now[e] && (prev_r[e] == i_data_tracker);
-    end
-    bypass_next = data_pass | (tail_data ? alloc_onehot : '0);
     for (int g = 0; g < GROUPS; g++) begin
       data_group[g] = |data_onehot[g*GROUP+:GROUP];
       free_group[g] = |free_onehot[g*GROUP+:GROUP];
     end
   end
 
-  // Groups of the successors, found for the line of every source, because the source pick
-  // comes too late for the compares
+  // Successors of the line of every lookup, and of every source
   always_comb begin
-    bypass_head_nxt = '0;
     for (int k = 0; k < LOOKUPS; k++) begin
       for (int e = 0; e < ENTRIES; e++) begin
         lookup_pass[k][e] = valid_r[e] && !head_now[e] && (prev_r[e] == i_lookup_index[k]);
       end
       tail_lookup[k] = (tail_hit & lookup_onehot[k]) != '0;
-      for (int g = 0; g < GROUPS; g++) begin
-        lookup_next_group[k][g] = (lookup_pass[k][g*GROUP+:GROUP] != '0) ||
-            (i_alloc_valid && tail_lookup[k] && free_group[g]);
-      end
-      if (i_bypass_lookup[k]) bypass_head_nxt |= lookup_next_group[k];
+    end
+    alloc_behind_bypass = (i_bypass_lookup & tail_lookup) != '0;
+
+    source_pass[0] = '0;
+    source_bypass[0] = 1'b0;
+    for (int k = 0; k < BANK_LOOKUPS; k++) begin
+      source_pass[0] |= i_bank_picked[k] ? lookup_pass[k] : '0;
+      source_bypass[0] |= i_bypass_lookup[k];
+    end
+    for (int k = BANK_LOOKUPS; k < LOOKUPS; k++) begin
+      source_pass[k-BANK_LOOKUPS+1]   = lookup_pass[k];
+      source_bypass[k-BANK_LOOKUPS+1] = i_bypass_lookup[k];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bypass_issued_r <= '0;
-      bypass_head_r   <= '0;
       new_head_r      <= '0;
+      for (int k = 0; k < SOURCES; k++) bypass_head_r[k] <= '0;
     end else begin
       bypass_issued_r <= i_data_bypass ? data_group : '0;
-      bypass_head_r   <= bypass_head_nxt;
-      new_head_r      <= (i_alloc_valid && !alloc_link) ? free_group : '0;
+      new_head_r <= (i_alloc_valid && (!alloc_link || alloc_behind_bypass)) ? free_group : '0;
+      for (int k = 0; k < SOURCES; k++) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          bypass_head_r[k][g] <= source_bypass[k] && (source_pass[k][g*GROUP+:GROUP] != '0);
+        end
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     bypass_entry_r <= data_onehot;
-    bypass_next_r  <= bypass_next;
+    bypass_next_r  <= source_pass;
     new_entry_r    <= free_onehot;
   end
 
@@ -326,7 +440,7 @@ module crl_read_tracker
       rotate_mask_r <= '0;
     end else begin
       valid_r <= (valid_r | alloc_onehot) & ~release_onehot;
-      head_r <= (head_now & ~alloc_onehot) | pass_onehot;
+      head_r <= head_now & ~alloc_onehot;
       ready_r <= (ready_r & ~alloc_onehot) | (i_alloc.error ? alloc_onehot : '0) | data_onehot |
           ack_onehot;
       zero_r <= (zero_r & ~(alloc_onehot | data_onehot)) | (i_alloc.error ? alloc_onehot : '0) |
@@ -341,7 +455,10 @@ module crl_read_tracker
           ((!i_alloc.error || i_alloc.len == '0) ? alloc_onehot : '0) |
           (issue_going & ~last_r & beats_one);
 
-      if (issue_fire) rotate_mask_r <= above(issue_onehot);
+      if (issue_fire) begin
+        rotate_mask_r <= (eligible_upper != '0) ? above_lowest(eligible_upper) :
+            above_lowest(eligible);
+      end
     end
   end
 
@@ -369,7 +486,7 @@ module crl_read_tracker
   logic [      PARTS-1:0] held_below;
   logic [      PARTS-1:0] held_below_up;
   logic [      PARTS-1:0] held_at_most;
-  logic [    COUNT_W-1:0] held_nxt       [PARTS];
+  logic [    COUNT_W-1:0] held_nxt        [PARTS];
   logic [    COUNT_W-1:0] free_count_nxt;
   logic [UNMET_SUM_W-1:0] unmet_sum_nxt;
   logic                   unmet_down;
@@ -377,22 +494,43 @@ module crl_read_tracker
   logic                   free_up;
   logic                   free_down;
   logic [            4:0] free_beyond;
-  logic [      PARTS-1:0] alloc_part_if  [    2];
-  logic [      PARTS-1:0] part_up_if     [    2];
-  logic [      PARTS-1:0] part_down_if   [    2];
+  logic [      PARTS-1:0] alloc_part_if   [    2];
+  logic [      PARTS-1:0] part_up_if      [    2];
+  logic [      PARTS-1:0] part_down_if    [    2];
   logic [            1:0] unmet_down_if;
   logic [            1:0] unmet_up_if;
   logic [            1:0] free_up_if;
   logic [            1:0] free_down_if;
   logic [            1:0] free_left_if;
   logic [            1:0] free_ahead_if;
-  logic [            2:0] step_if        [    2];
-  logic [      PARTS-1:0] held_below_if  [    2];
-  logic [      PARTS-1:0] part_ok_if     [    2];
+  logic [            2:0] step_if         [    2];
+  logic [      PARTS-1:0] held_below_if   [    2];
+  logic [      PARTS-1:0] part_ok_if      [    2];
 
-  // Held count compares, from registers
+  // Count steps and held count compares, from registers
+  // The steps are written bit by bit, so that synthesis keeps them ahead of the late
+  // allocation select instead of merging them into one adder behind it.
+  logic [    COUNT_W-1:0] held_up         [PARTS];
+  logic [    COUNT_W-1:0] held_down       [PARTS];
+  logic [    COUNT_W-1:0] free_count_up;
+  logic [    COUNT_W-1:0] free_count_down;
+  logic [UNMET_SUM_W-1:0] unmet_sum_up;
+  logic [UNMET_SUM_W-1:0] unmet_sum_down;
+
   always_comb begin
+    for (int b = 0; b < COUNT_W; b++) begin
+      free_count_up[b]   = free_count_r[b] ^ (&(free_count_r | ~COUNT_W'((1 << b) - 1)));
+      free_count_down[b] = free_count_r[b] ^ !(|(free_count_r & COUNT_W'((1 << b) - 1)));
+    end
+    for (int b = 0; b < UNMET_SUM_W; b++) begin
+      unmet_sum_up[b]   = unmet_sum_r[b] ^ (&(unmet_sum_r | ~UNMET_SUM_W'((1 << b) - 1)));
+      unmet_sum_down[b] = unmet_sum_r[b] ^ !(|(unmet_sum_r & UNMET_SUM_W'((1 << b) - 1)));
+    end
     for (int p = 0; p < PARTS; p++) begin
+      for (int b = 0; b < COUNT_W; b++) begin
+        held_up[p][b]   = held_r[p][b] ^ (&(held_r[p] | ~COUNT_W'((1 << b) - 1)));
+        held_down[p][b] = held_r[p][b] ^ !(|(held_r[p] & COUNT_W'((1 << b) - 1)));
+      end
       held_below[p]    = held_r[p] < PART_MIN;
       held_below_up[p] = held_r[p] < PART_MIN - 1'b1;
       held_at_most[p]  = held_r[p] <= PART_MIN;
@@ -420,17 +558,17 @@ module crl_read_tracker
     free_down  = i_alloc_valid && !i_free_valid;
 
     for (int p = 0; p < PARTS; p++) begin
-      if (part_up[p]) held_nxt[p] = held_r[p] + 1'b1;
-      else if (part_down[p]) held_nxt[p] = held_r[p] - 1'b1;
+      if (part_up[p]) held_nxt[p] = held_up[p];
+      else if (part_down[p]) held_nxt[p] = held_down[p];
       else held_nxt[p] = held_r[p];
     end
 
-    if (free_up) free_count_nxt = free_count_r + 1'b1;
-    else if (free_down) free_count_nxt = free_count_r - 1'b1;
+    if (free_up) free_count_nxt = free_count_up;
+    else if (free_down) free_count_nxt = free_count_down;
     else free_count_nxt = free_count_r;
 
-    if (unmet_up && !unmet_down) unmet_sum_nxt = unmet_sum_r + 1'b1;
-    else if (unmet_down && !unmet_up) unmet_sum_nxt = unmet_sum_r - 1'b1;
+    if (unmet_up && !unmet_down) unmet_sum_nxt = unmet_sum_up;
+    else if (unmet_down && !unmet_up) unmet_sum_nxt = unmet_sum_down;
     else unmet_sum_nxt = unmet_sum_r;
   end
 
@@ -494,30 +632,52 @@ module crl_read_tracker
   logic         [UNMET_SUM_W-1:0] unmet_sum_check;
   logic         [      PARTS-1:0] part_ok_check;
 
-  // Head bits after an immediate update, kept for the late bypass checks only
-  entry_mask_t                    next_head_check;
-  logic         [     GROUPS-1:0] next_group_check;
-
-  always_comb begin
-    for (int g = 0; g < GROUPS; g++) next_group_check[g] = |bypass_next[g*GROUP+:GROUP];
-  end
-
-  assign next_head_check = (head_now & ~alloc_onehot) | pass_onehot |
-      (alloc_link ? '0 : alloc_onehot) | bypass_next;
-
-  // Successor and beat count of the picked entry, kept for the checks only
-  tracker_idx_t             next_r      [ENTRIES];
-  logic         [LEN_W-1:0] issue_beats;
+  // Successors found from prev_r, and beat count of the picked entry, kept for the checks only
+  entry_mask_t                    issue_pass;
+  logic         [      LEN_W-1:0] issue_beats;
 
   assign issue_index = o_issue_index;
   assign issue_beats = beats_r[issue_index];
 
-  // A tail that is issued or bypassed in this cycle is not linked, and its next_r is unused
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      if (i_alloc_valid && tail_hit[e]) next_r[e] <= o_free_index;
+      issue_pass[e] = valid_r[e] && !head_now[e] && (prev_r[e] == o_issue_index);
     end
   end
+
+  // Head bits after an immediate update, kept for the late bypass checks only
+  entry_mask_t              pass_onehot;
+  entry_mask_t              next_head_check;
+  logic        [GROUPS-1:0] next_group_check;
+  logic        [GROUPS-1:0] bypass_group_check;
+  entry_mask_t              arrival_pass_check;
+  entry_mask_t              data_pass;
+  logic                     tail_data;
+  entry_mask_t              bypass_next;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      data_pass[e] = valid_r[e] && !head_now[e] && (prev_r[e] == i_data_tracker);
+    end
+    tail_data   = (tail_hit & data_onehot) != '0;
+    bypass_next = data_pass | (tail_data ? alloc_onehot : '0);
+    for (int g = 0; g < GROUPS; g++) next_group_check[g] = |bypass_next[g*GROUP+:GROUP];
+
+    arrival_pass_check = '0;
+    bypass_group_check = (i_alloc_valid && alloc_link && alloc_behind_bypass) ? free_group : '0;
+    for (int k = 0; k < LOOKUPS; k++) begin
+      if (i_arrival_lookup[k]) arrival_pass_check |= lookup_pass[k];
+      for (int g = 0; g < GROUPS; g++) begin
+        if (i_bypass_lookup[k] && lookup_pass[k][g*GROUP+:GROUP] != '0) begin
+          bypass_group_check[g] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign pass_onehot = issue_hands_over ? issue_pass : '0;
+  assign next_head_check = (head_now & ~alloc_onehot) | pass_onehot |
+      (alloc_link ? '0 : alloc_onehot) | (i_data_bypass ? bypass_next : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) alloc_count_r <= '0;
@@ -598,17 +758,51 @@ module crl_read_tracker
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_bypass_lookup[k] |-> i_lookup_index[k] == i_data_tracker);
   end
+  a_bypass_bank_picked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_bypass_lookup[BANK_LOOKUPS-1:0] & ~i_bank_picked) == '0);
+  a_rotate_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_onehot == ((eligible_upper != '0) ? lowest_set(
+      eligible_upper
+  ) : lowest_set(
+      eligible
+  )));
+  a_eligible_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (eligible & ~valid_r) == '0);
+  a_rotate_after_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_fire |=> rotate_mask_r == ~((entry_mask_t'(2) << $past(
+      o_issue_index
+  )) - 1'b1));
+  a_arrival_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      i_arrival_lookup
+  ) && i_data_valid == (i_arrival_lookup != '0));
+  for (genvar k = 0; k < LOOKUPS; k++) begin : g_arrival_checks
+    a_arrival_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_arrival_lookup[k] |-> i_lookup_index[k] == i_data_tracker);
+  end
+  a_arrival_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      data_onehot == (i_data_valid ? entry_mask_t'(1) << i_data_tracker : '0));
+  a_arrival_successor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_data_valid |-> arrival_pass_check == data_pass);
   a_bypass_successor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_data_bypass |-> data_pass == (linked_r[i_data_tracker] ?
           entry_mask_t'(1) << next_r[i_data_tracker] : '0));
   a_bypass_head_groups :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      bypass_head_nxt == (i_data_bypass ? next_group_check : '0));
+      bypass_group_check == (i_data_bypass ? next_group_check : '0));
   a_bypass_late_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_data_bypass |=> head_now == $past(
       next_head_check
   ));
+  a_late_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_now == $past(next_head_check));
   a_issue_successor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_hands_over |-> issue_pass == entry_mask_t'(1) << next_r[issue_index]);
