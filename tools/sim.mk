@@ -8,3 +8,6 @@ SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
 
 # File list whose paths are relative to the list
 SIM_FILE_LIST = -F $(1)
+
+# Gate-level runs: cell models without their timing checks and path delays
+SIM_NETLIST_OPTIONS = -nospecify

@@ -2,9 +2,9 @@
 # Words are key=value: top, out, sdc, list (file lists, paths relative to the list), file,
 # define, param, lib (in reading order), dont_use, threads, reset, unit (instances to group
 # by), keep (modules whose border stays, to see which unit a path crosses) and netlist (file
-# name inside out).
+# name inside out), and stages (folder of the inner stages for the equivalence check).
 
-array set single {top "" out "" sdc "" threads 2 netlist "" dont_use "" reset ""}
+array set single {top "" out "" sdc "" threads 2 netlist "" dont_use "" reset "" stages ""}
 array set multi {list {} file {} define {} param {} lib {} unit {} keep {}}
 foreach word $argv {
   set split [string first = $word]
@@ -110,7 +110,12 @@ foreach parameter $multi(param) {
 read_rtl {*}$options {*}$sources
 read_sdc $single(sdc)
 
-synthesize
+if {$single(stages) ne ""} {
+  file delete -force $single(stages)
+  synthesize -stages $single(stages)
+} else {
+  synthesize
+}
 
 write_netlist [file join $out $single(netlist)]
 report_results > [file join $out synth_results.rpt]

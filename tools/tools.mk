@@ -46,7 +46,8 @@ define SYNTH_RUN
 	  $(foreach list,$(3),list=$(abspath $(list))) \
 	  $(foreach parameter,$(4),param=$(parameter)) $(foreach unit,$(5),unit=$(unit)) \
 	  sdc=$(abspath $(6)) $(foreach lib,$(7),lib=$(lib)) 'dont_use=$(8)' reset=$(9) \
-	  $(foreach module,$(SYNTH_KEEP),keep=$(module)) threads=$(SYNTH_THREADS) > $(1)/synth.log 2>&1 \
+	  $(foreach module,$(SYNTH_KEEP),keep=$(module)) threads=$(SYNTH_THREADS) stages=$(abspath $(1))/stages \
+	  > $(1)/synth.log 2>&1 \
 	  || { tail -n 30 $(1)/synth.log; echo "synthesis failed, log in $(1)/synth.log"; exit 1; }
 	$(SYNTH_SUMMARY) $(1) $(1)/synth.log
 endef
