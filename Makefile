@@ -69,6 +69,17 @@ synth:
 synth-small:
 	$(call SYNTH_RUN,$(SYN_DIR)/small,$(TOP),$(SYNTH_LISTS),SETS=256 MSHRS=16,$(SYNTH_UNITS),$(SYNTH_SDC),$(SYNTH_LIBS),$(ASAP7_DONT_USE),i_rst_n)
 
+# Layout of the synth-small netlist and its equivalence with the RTL (not run in CI)
+include tools/pnr.mk
+
+# Gate-level runs from unknown values of the routed and the synthesized netlist (not run in CI)
+.PHONY: gate gate-synth
+gate:
+	$(MAKE) -C dv gate GATE_NETLIST=$(PNR_RESULTS)/6_final.v GATE_NAME=routed
+
+gate-synth:
+	$(MAKE) -C dv gate GATE_NETLIST=$(abspath $(SYN_DIR)/small/$(TOP).v) GATE_NAME=synth
+
 model:
 	$(MAKE) -C dv/protocol all
 

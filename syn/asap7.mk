@@ -19,3 +19,6 @@ ASAP7_MACRO_LEFS := $(ASAP7_MACROS:%=$(ASAP7_DIR)/lef/%.lef)
 
 # Cells the platform keeps out of synthesis
 ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Cell models for gate-level simulation
+ASAP7_CELL_MODELS := $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) $(ASAP7_DIR)/verilog/stdcell/empty.v
