@@ -136,3 +136,30 @@ coverage:
 	$(PYTHON) $(ROOT)/dv/coverage/coverage.py --rtl $(RTL_DIR) --exclusions $(COVERAGE_EXCLUSIONS) \
 		--known $(TESTS_DIR)/known_failures.txt --out $(COVERAGE_DIR) $(dir $(VL_RUNS)) || status=1; \
 	test $$status -eq 0
+
+# Gate-level run of a netlist of the small build from unknown values, with the platform's cell
+# models and the macro models of dv/macros (not run in CI)
+include $(ROOT)/syn/asap7.mk
+GATE_NETLIST ?= $(BUILD)/pnr/results/asap7/crl_llc_slice/base/6_final.v
+GATE_NAME ?= routed
+GATE_RUN := $(BUILD)/tb/gate/$(GATE_NAME)/results.xml
+GATE_TIMEOUT ?= 3600
+GATE_TESTS ?= test_gate
+
+.PHONY: gate
+gate:
+	@test -f $(GATE_NETLIST) || { echo "netlist $(GATE_NETLIST) is missing"; exit 1; }
+	@rm -f $(GATE_RUN)
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(GATE_RUN)
+	@$(PYTHON) $(TESTS_DIR)/summary.py --results $(BUILD)/results-gate-$(GATE_NAME).txt --title "gate level ($(GATE_NAME))" $(GATE_RUN)
+
+$(GATE_RUN):
+	@mkdir -p $(@D)
+	@rm -f $(@D)/measurements.json $(@D)/coverage.yml $(@D)/sim.rc
+	@echo "run gate level $(GATE_NAME) $(GATE_TESTS)"
+	@cd $(@D) && $(call sim_env,small,$(GATE_TESTS)) CRL_RESULTS_DIR=$(@D) COCOTB_RESULTS_FILE=$@ \
+		timeout $(GATE_TIMEOUT) env $(SIM_COCOTB_CMD) $(SIM_NETLIST_OPTIONS) -DCRL_NETLIST \
+		$(RTL_DIR)/crl_pkg.sv $(GATE_NETLIST) $(ASAP7_CELL_MODELS) $(wildcard $(ROOT)/dv/macros/*.v) \
+		$(TB_TOP) --top crl_tb_top \
+		$(call SIM_PARAM,SETS,$(call config,small,2)) $(call SIM_PARAM,MSHRS,$(call config,small,3)) \
+		> sim.log 2>&1; echo $$? > sim.rc

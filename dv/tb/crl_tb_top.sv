@@ -116,13 +116,18 @@ module crl_tb_top
     output logic                     irq
 );
 
-  crl_llc_slice #(
+  // A synthesized or routed netlist has its parameters built in
+  crl_llc_slice
+`ifndef CRL_NETLIST
+  #(
       .SETS(SETS),
       .MSHRS(MSHRS),
       .PREDICTOR_EN(PREDICTOR_EN),
       .JOIN_EN(JOIN_EN),
       .FEEDBACK_EN(FEEDBACK_EN)
-  ) u_slice (
+  )
+`endif
+  u_slice (
       .i_clk  (clk),
       .i_rst_n(rst_n),
 
