@@ -43,8 +43,9 @@ set_output_delay -clock i_clk -max 700 $sideband_out
 set_output_delay -clock i_clk -min 10 $sideband_out
 
 # The reset comes from the tile's reset synchronizer. It fans out to every control register
-# and stays unbuffered until placement, so before that it is declared false. The layout
-# steps from placement on set CRL_RESET_TIMED=1 in the environment to time it.
+# and stays unbuffered until placement, so before that it is declared false. A step that reads
+# this file with CRL_RESET_TIMED=1 in the environment times it. The layout reads it once, at the
+# floorplan, so reset_timed.tcl takes the false path back from placement on.
 set_input_delay -clock i_clk -max 600 $reset_in
 set_input_delay -clock i_clk -min 40 $reset_in
 if {![info exists ::env(CRL_RESET_TIMED)] || $::env(CRL_RESET_TIMED) != 1} {
