@@ -1,7 +1,7 @@
 # Gate-level run of a netlist of the small build, started from unknown values
 
 import cocotb
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, Timer
 
 from crl_env import CONTROL_OUTPUTS, FULL_STRB, Env, random_line_data, user_bits
 from crl_serial import check_counters, check_register, serial_op
@@ -30,6 +30,16 @@ PAYLOADS = {
 }
 OUTPUTS = CONTROL_OUTPUTS + tuple(name for names in PAYLOADS.values() for name in names)
 EVERY_OUTPUT_CYCLES = 64
+
+# Inputs that the drivers leave unknown until their first transfer
+IDLE_INPUTS = (
+    "s_axi_awid", "s_axi_awaddr", "s_axi_awlen", "s_axi_awsize", "s_axi_awburst", "s_axi_awlock",
+    "s_axi_awcache", "s_axi_awprot", "s_axi_awqos", "s_axi_awuser", "s_axi_wdata", "s_axi_wstrb", "s_axi_wlast",
+    "s_axi_arid", "s_axi_araddr", "s_axi_arlen", "s_axi_arsize", "s_axi_arburst", "s_axi_arlock",
+    "s_axi_arcache", "s_axi_arprot", "s_axi_arqos", "s_axi_aruser",
+    "m_axi_bid", "m_axi_bresp", "m_axi_rid", "m_axi_rdata", "m_axi_rresp", "m_axi_rlast",
+    "apb_paddr", "apb_pwdata", "apb_pstrb", "apb_pprot", "apb_pwrite",
+)
 
 
 def unknown(handles):
@@ -60,6 +70,18 @@ async def watch_outputs(env):
         await FallingEdge(env.clock)
 
 
+# ARREADY and AWREADY follow the partition and length of the request on offer even while its
+# valid is low, so idle fields are driven to zero as a real master would drive them. Left
+# unknown, they would make both ready outputs unknown once the init walk ends. The drivers
+# set their fields unknown when they are built, so this waits a step for that to settle.
+async def drive_idle_inputs(dut):
+    await Timer(1, "ns")
+    for name in IDLE_INPUTS:
+        handle = getattr(dut, name)
+        if not handle.value.is_resolvable:
+            handle.value = 0
+
+
 async def write_register(env, offset, value):
     await env.reg_write(offset, value)
     env.model.write_reg(offset, value)
@@ -77,6 +99,7 @@ async def expect(env, kind, addr, outcome_kind, data=None, strb=FULL_STRB, user=
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_gate_every_output_known(dut):
     env = Env(dut)
+    await drive_idle_inputs(dut)
     await env.start(wait_init=False)
     await after_reset(env)
     handles = [(name, getattr(dut, name)) for name in OUTPUTS]
@@ -93,6 +116,7 @@ async def test_gate_every_output_known(dut):
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_gate_reset_and_traffic(dut):
     env = Env(dut)
+    await drive_idle_inputs(dut)
     watch = cocotb.start_soon(watch_outputs(env))
     await env.start()
     rng = env.rng
