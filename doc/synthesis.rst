@@ -129,8 +129,9 @@ drives 4 fF.
 
 The reset fans out to every control register and stays unbuffered until placement. Its delays are
 declared, but a false path from ``i_rst_n`` removes it from timing unless ``CRL_RESET_TIMED=1`` is
-in the environment. The layout steps from placement on must set that variable so that the reset
-is timed once it has a buffer tree.
+in the environment. The layout reads the SDC once, at the floorplan, and carries its constraints
+from step to step, so ``syn/reset_timed.tcl`` takes the false path back before every placement
+step and before the clock tree. From then on the reset is timed with its buffer tree.
 
 Results
 -------
@@ -280,3 +281,31 @@ The tag pipeline misses in its T3 choice on a path that starts at the join parti
 whose fan-out into the T2 candidate mask takes about 600 ps. These are not fixed yet. The RTL of
 ``u_wbb`` and ``u_regs`` did not change in this round, and their misses above have not been
 looked into.
+
+Layout
+------
+
+The slice is laid out at the layout size (256 sets, 16 MSHRs, with the predictor, the join
+partition and the prefetch feedback in), from the same RTL and file lists as ``make synth``.
+At full size it has about 380,000 cells and 377 macros, so the layout size is the one that goes
+through place and route. ``make pnr`` runs ``make synth-small`` and hands its netlist to the stock
+OpenROAD-flow-scripts flow, which takes it from floorplan to GDS with the settings in
+``syn/config.mk`` and the SDC above. The flow does not synthesize again. Every figure below is
+from one ``make pnr`` run, which writes to ``build/pnr`` and prints the table with
+``syn/pnr_table.py``. The target fails when a report is missing or unreadable, when a net is left
+unrouted, on any router DRC violation and on negative setup or hold slack at either corner.
+
+The floorplan is square at 45% core utilization, the macros are placed by the flow's macro
+placer with a 2 um halo, and standard cells are placed at a density of 0.60. Every step works
+at the slow corner (WC, the SS libraries), and the clock tree, routing and the final report time
+setup and hold at both WC and the fast corner (BC, the FF libraries). The fakeram Liberty files
+have one corner, so the macros have the same timing at both. ``syn/corner_report.tcl`` runs at
+the end of the flow and writes the slack of each corner, the counts, the areas and the number of
+unrouted nets to ``6_summary.rpt``, which the table script reads with the router's DRC report.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure (``make pnr``)
+     - Value
