@@ -151,7 +151,7 @@ gate:
 	@test -f $(GATE_NETLIST) || { echo "netlist $(GATE_NETLIST) is missing"; exit 1; }
 	@rm -f $(GATE_RUN)
 	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(GATE_RUN)
-	@$(PYTHON) $(TESTS_DIR)/summary.py --results $(BUILD)/results-gate-$(GATE_NAME).txt --title "gate level ($(GATE_NAME))" $(GATE_RUN)
+	@$(PYTHON) $(TESTS_DIR)/summary.py --known $(TESTS_DIR)/known_failures.txt --results $(BUILD)/results-gate-$(GATE_NAME).txt --title "gate level ($(GATE_NAME))" $(GATE_RUN)
 
 $(GATE_RUN):
 	@mkdir -p $(@D)
