@@ -23,14 +23,14 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan. The macros take about three quarters of the synthesized area. At 45% and a
-# density of 0.60 global routing overflowed and the router stalled at about 2,000 M4 spacing
-# faults, so the core is larger, the cells spread and the macros kept further apart.
-export CORE_UTILIZATION = 35
+# Floorplan. The macros take about three quarters of the synthesized area. A larger core
+# (35%, density 0.45, 4 um halo) left the router with more faults than these settings. Most
+# faults sit at the macros' M4 pin edges beside supply wires, which neither setting clears.
+export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export MACRO_PLACE_HALO = 4 4
-export PLACE_DENSITY = 0.45
+export MACRO_PLACE_HALO = 2 2
+export PLACE_DENSITY = 0.60
 
 # The reset has no buffer tree before placement, so its false path goes from placement on
 CRL_RESET_HOOK := $(CRL_ROOT)/syn/reset_timed.tcl
