@@ -37,6 +37,16 @@ Missed targets
        pipeline (the fan-out of the join-partition setting into T2) and a few register-file
        counters. Their worst figures move by up to 200 ps from one run to the next on the same
        RTL. The Synthesis document has the figures per unit.
+   * - Layout at the layout size (``make pnr``)
+     - 4,247 router DRC violations left in the second run, and 2,158 to 2,556 in the first when it
+       was stopped. After global routing the first run met setup (+62 ps at WC) and hold
+       (+0.05 ps at BC). There is no timing after detailed routing, because extraction refuses a
+       layout with shorts. ``make pnr``
+     - The faults cluster at the M4 pin edges of the ``fakeregfile`` macros beside supply wires,
+       and where global routing already overflowed. The ports are timed against the ideal clock
+       while the registers see 342 to 892 ps of clock tree latency, so hold repair puts 55,000 to
+       89,000 buffers on the input paths, which crowd the routing. The Synthesis document, under
+       Layout, has both runs.
 
 Features not complete
 ---------------------
@@ -48,7 +58,9 @@ Features not complete
    * - feature
      - state
    * - Layout (``make pnr``)
-     - Not built, so there is no routed netlist, hold timing, equivalence check or gate-level run.
+     - Placed and routed, but not free of router faults, so there is no timing after routing. The
+       routed netlist is proved equal to the RTL (``make equivalence``) and passes the gate-level
+       traffic test (``make gate``).
 
 Verification gaps
 -----------------
@@ -97,7 +109,13 @@ Design weaknesses
   (review case MR-4). No test shows it.
 - ARREADY and AWREADY depend combinationally on the partition field of the request on offer,
   because both channels share one acceptance slot and the table share rule depends on the
-  partition.
+  partition. They follow the partition and length fields also while the valid is low, so a master
+  that leaves these fields unknown sees both ready outputs unknown once the init walk ends.
+- The B response fields (``o_s_bid``, ``o_s_bresp``) and the downstream AW and W payloads
+  (``o_m_awid``, ``o_m_awaddr``, ``o_m_wdata``, ``o_m_wstrb``) come from registers that no reset
+  clears, so they are unknown after reset until their first transfer, while their valid is low.
+  ``test_gate.test_gate_every_output_known`` fails on it in the RTL started from unknown values and
+  in both gate-level runs (``make gate``, ``make gate-synth``).
 - The maintenance engine keeps one op in flight, so a walk takes at least five cycles a set, about
   10,000 cycles for the whole slice at full size.
 - ``crl_ingress.sv`` is past the 600 lines of logic at which a module should be split.

@@ -287,25 +287,145 @@ Layout
 
 The slice is laid out at the layout size (256 sets, 16 MSHRs, with the predictor, the join
 partition and the prefetch feedback in), from the same RTL and file lists as ``make synth``.
-At full size it has about 380,000 cells and 377 macros, so the layout size is the one that goes
-through place and route. ``make pnr`` runs ``make synth-small`` and hands its netlist to the stock
-OpenROAD-flow-scripts flow, which takes it from floorplan to GDS with the settings in
-``syn/config.mk`` and the SDC above. The flow does not synthesize again. Every figure below is
-from one ``make pnr`` run, which writes to ``build/pnr`` and prints the table with
-``syn/pnr_table.py``. The target fails when a report is missing or unreadable, when a net is left
+The full size has about 380,000 cells and 377 macros, so the layout size is the one that goes
+through place and route. At 312,000 cells it is still far past 40,000, and it is laid out whole
+rather than unit by unit. ``make pnr`` runs ``make synth-small`` and hands its
+netlist to the stock OpenROAD-flow-scripts flow, which takes it from floorplan to GDS with the
+settings in ``syn/config.mk`` and the SDC above. The flow does not synthesize again. The run
+writes to ``build/pnr`` and ends with ``syn/pnr_table.py``, which prints the results table. The
+target fails when a step fails, when a report is missing or unreadable, when a net is left
 unrouted, on any router DRC violation and on negative setup or hold slack at either corner.
 
-The floorplan is square at 45% core utilization, the macros are placed by the flow's macro
-placer with a 2 um halo, and standard cells are placed at a density of 0.60. Every step works
-at the slow corner (WC, the SS libraries), and the clock tree, routing and the final report time
-setup and hold at both WC and the fast corner (BC, the FF libraries). The fakeram Liberty files
-have one corner, so the macros have the same timing at both. ``syn/corner_report.tcl`` runs at
-the end of the flow and writes the slack of each corner, the counts, the areas and the number of
-unrouted nets to ``6_summary.rpt``, which the table script reads with the router's DRC report.
+The floorplan is square at 45% core utilization. The macros are placed by the flow's macro placer
+with a 2 um halo, and standard cells are placed at a density of 0.60. Every step works at the
+slow corner (WC, the SS libraries), and the clock tree, routing and the final report time setup
+and hold at both WC and the fast corner (BC, the FF libraries). The fakeram Liberty files have one
+corner, so the macros have the same timing at both. ``syn/corner_report.tcl`` runs at the end of
+the flow and writes the slack of each corner, the counts, the areas and the number of unrouted
+nets to ``6_summary.rpt``, which the table script reads together with the router's DRC report.
+
+Results
+~~~~~~~
+
+The layout does not close yet. Two settings were tried, on the RTL of this release. In both the
+timing met at both corners after global routing, but the detailed router left thousands of
+spacing faults, so neither run reached the final report and its table. The figures below are
+from the flow's reports of each ``make pnr`` run (``5_global_route.rpt`` for timing after global
+routing, ``5_route_drc.rpt`` and the router's log for the faults).
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 46 27 27
 
    * - Figure (``make pnr``)
-     - Value
+     - First run
+     - Second run
+   * - Core utilization, placement density, macro halo
+     - 45%, 0.60, 2 um
+     - 35%, 0.45, 4 um
+   * - Die (um)
+     - 600.6 x 600.6
+     - 680.5 x 680.5
+   * - Cell area and utilization after routing
+     - 170,199 um2, 48% (after global routing)
+     - 175,117 um2, 38%
+   * - Standard cells and macros in the routed netlist
+     - not written
+     - 455,250 and 143
+   * - Hold buffers (clock tree step and global routing)
+     - 51,233 and 3,664
+     - 82,066 and 6,487
+   * - Clock tree latency and skew
+     - 342 to 721 ps, 379 ps
+     - 509 to 892 ps, 383 ps
+   * - Setup worst slack at WC after global routing
+     - +62 ps, total 0 ps
+     - +3 ps, total 0 ps
+   * - Hold worst slack at BC after global routing
+     - +0.05 ps, no failing endpoint
+     - -3.6 ps, 6 failing endpoints
+   * - Router DRC violations
+     - 2,158 to 2,556 in iterations 6 to 9, stopped after 20 minutes of routing
+     - 4,247, the router stopped after 4 rounds because the count no longer fell
+   * - Setup and hold after routing, unrouted nets
+     - not reached
+     - not reached: extraction refuses the layout on 588 shorts
+   * - Run time
+     - 43 min up to the stop (4 threads)
+     - 18 min up to the failed final report (4 threads)
+
+``syn/config.mk`` keeps the settings of the first run, which left fewer faults and more setup
+slack. Most faults are M4 spacing, end-of-line and short faults, and in the second run more than
+half of them involve a supply net. The largest clusters are at the pin edges of ``fakeregfile`` macros, whose
+signal and supply pins are all on M4 (for example 33 faults along the pin edge of one
+``fakeregfile_128x64`` at x = 62.6 um in the second run). Global routing already overflowed (346
+after design repair and 1,187 after timing repair in the first run).
+
+The clock tree is the other cause. The ports are timed against the ideal clock with a minimum
+input delay of 40 ps, while the registers behind them see 342 to 892 ps of tree latency, so every
+input path misses hold by about that latency. The flow pads them with chains of hold buffers (for
+example 12 ``BUFx4`` on ``i_m_rdata[382]``), which adds 55,000 to 89,000 cells and most of the
+local congestion. The neighbours of the slice sit on the same clock tree, so the port delays
+should count from the tree's latency. That change to the constraints, and a macro grid that keeps
+the supply stripes off the pin edges, are the next steps. No RTL path misses setup after global
+routing.
+
+Equivalence
+~~~~~~~~~~~
+
+``make equivalence`` proves the routed netlist of the last ``make pnr`` equal to the RTL of the
+layout size. The reference is the RTL read with the macro Liberty files, so every macro is a box
+that the check compares at its pins. The synthesis stages of ``make synth-small`` guide the
+search. The whole slice is checked in one run, because it fits the checker's budget, so there is
+no split by unit. Registers are compared free (the netlist may power up in any state that the RTL
+can), and only a proof passes. A difference, a refused input or a run that ends without an answer
+fails the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 15 40
+
+   * - Netlist
+     - Result
+     - Run time
+     - Notes
+   * - Routed, second run
+     - equivalent (exit 0)
+     - 4 min 17 s
+     - 143 macros compared at their pins, registers free
+   * - Synthesized (``make synth-small``)
+     - equivalent (exit 0)
+     - 7 min 48 s
+     - the same job with ``EQUIV_NETLIST`` set to the synthesis netlist, on 2 threads
+
+Gate-level run
+~~~~~~~~~~~~~~
+
+``make gate`` runs the routed netlist in the simulator, and ``make gate-synth`` the netlist of
+``make synth-small``. Both use the platform's RVT cell models, where the flow keeps them, with
+their specify blocks left out, and the macro models of ``dv/macros``. The testbench top takes the
+netlist when ``CRL_NETLIST`` is defined, which leaves out the parameter overrides. Every register
+and macro word starts unknown. ``dv/tests/test_gate.py`` holds two tests, which compare every
+response, memory read and write-back with the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``test_gate_every_output_known``
+     - Every output bit, payloads included, is 0 or 1 in each of the first 64 cycles after reset.
+   * - ``test_gate_reset_and_traffic``
+     - The control outputs are known on every cycle from the first one after reset, and every
+       payload is known while its valid (or PREADY) is high. After the init walk it reads the ID
+       and BUILD registers, writes and reads back a way mask, a weight and STASH_PART, then
+       runs four read misses with fills, their hits, a partial write hit, 19 partial writes into
+       one set that evict dirty lines with write-backs, reads of the last four, a stash write
+       miss, a stash write hit on a partition 0 line, and the counters of partitions 0 and 2.
+
+The upstream drivers of the testbench leave the AR and AW fields unknown until their first
+transfer. ARREADY and AWREADY follow the partition and length of the request on offer even while
+its valid is low (see the Known issues), so with unknown fields both ready outputs go unknown
+once the init walk ends, in the RTL too. The test drives the idle fields to zero, as a real
+master drives them.
