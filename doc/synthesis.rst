@@ -289,9 +289,9 @@ The slice is laid out at the layout size (256 sets, 16 MSHRs, with the predictor
 partition and the prefetch feedback in), from the same RTL and file lists as ``make synth``.
 The full size has about 380,000 cells and 377 macros, so the layout size is the one that goes
 through place and route. At 312,000 cells it is still far past 40,000, and it is laid out whole
-rather than unit by unit. ``make pnr`` runs ``make synth-small`` and hands its
-netlist to the stock OpenROAD-flow-scripts flow, which takes it from floorplan to GDS with the
-settings in ``syn/config.mk`` and the SDC above. The flow does not synthesize again. The run
+rather than unit by unit. ``make pnr`` runs ``make synth-small`` and hands its netlist to the
+stock OpenROAD-flow-scripts flow, which takes it from floorplan to GDS with the settings in
+``syn/config.mk`` and the SDC above. The flow does not synthesize again. The run
 writes to ``build/pnr`` and ends with ``syn/pnr_table.py``, which prints the results table. The
 target fails when a step fails, when a report is missing or unreadable, when a net is left
 unrouted, on any router DRC violation and on negative setup or hold slack at either corner.
@@ -307,9 +307,10 @@ nets to ``6_summary.rpt``, which the table script reads together with the router
 Results
 ~~~~~~~
 
-The layout does not close yet. Two settings were tried, on the RTL of this release. In both the
-timing met at both corners after global routing, but the detailed router left thousands of
-spacing faults, so neither run reached the final report and its table. The figures below are
+The layout does not close yet. Two settings were tried, on the RTL of this release. After global
+routing the first run met setup and hold at both corners, and the second missed hold by 3.6 ps on
+six endpoints. In both runs the detailed router left thousands of spacing faults, so neither run
+reached the final report and its table. The figures below are
 from the flow's reports of each ``make pnr`` run (``5_global_route.rpt`` for timing after global
 routing, ``5_route_drc.rpt`` and the router's log for the faults).
 
