@@ -430,3 +430,28 @@ transfer. ARREADY and AWREADY follow the partition and length of the request on 
 its valid is low (see the Known issues), so with unknown fields both ready outputs go unknown
 once the init walk ends, in the RTL too. The test drives the idle fields to zero, as a real
 master drives them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 20 34
+
+   * - Run
+     - ``test_gate_reset_and_traffic``
+     - ``test_gate_every_output_known``
+     - Run time
+   * - ``make gate``, routed netlist of the second run
+     - pass
+     - known failure
+     - 23 min 19 s (7,559 ns of simulated time)
+   * - ``make gate-synth``
+     - pass
+     - known failure
+     - 19 min 24 s
+
+Every control output is known from the first cycle after reset in both netlists, and the traffic
+test matches the model. The check of every output fails on six payload outputs (``s_axi_bid``,
+``s_axi_bresp``, ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_wdata`` and ``m_axi_wstrb``), which come
+from registers that no reset clears and stay unknown until their first transfer. The RTL, run in
+the simulator from unknown values with the same test, fails the same way, and passes the traffic
+test. The Known issues document lists the failure, so ``make gate`` reports it as known and
+passes on the traffic test.
