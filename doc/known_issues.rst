@@ -38,8 +38,7 @@ Missed targets
        counters. Their worst figures move by up to 200 ps from one run to the next on the same
        RTL. The Synthesis document has the figures per unit.
    * - Layout at the layout size (``make pnr``)
-     - 4,247 router DRC violations left in the second run, and 2,158 to 2,556 in the first when it
-       was stopped. After global routing the first run met setup (+62 ps at WC) and hold
+     - 4,247 router DRC violations left in the second run and 5,664 in the first. After global routing the first run met setup (+62 ps at WC) and hold
        (+0.05 ps at BC). There is no timing after detailed routing, because extraction refuses a
        layout with shorts. ``make pnr``
      - The faults cluster at the M4 pin edges of the ``fakeregfile`` macros beside supply wires,

@@ -328,10 +328,10 @@ routing, ``5_route_drc.rpt`` and the router's log for the faults).
      - 600.6 x 600.6
      - 680.5 x 680.5
    * - Cell area and utilization after routing
-     - 170,199 um2, 48% (after global routing)
+     - 170,199 um2, 48%
      - 175,117 um2, 38%
    * - Standard cells and macros in the routed netlist
-     - not written
+     - 415,842 and 143
      - 455,250 and 143
    * - Hold buffers (clock tree step and global routing)
      - 51,233 and 3,664
@@ -345,18 +345,19 @@ routing, ``5_route_drc.rpt`` and the router's log for the faults).
    * - Hold worst slack at BC after global routing
      - +0.05 ps, no failing endpoint
      - -3.6 ps, 6 failing endpoints
-   * - Router DRC violations
-     - 2,158 to 2,556 in iterations 6 to 9, stopped after 20 minutes of routing
+   * - Router DRC violations left
+     - 5,664 (1,702 at the lowest), the router stopped after 8 rounds because the count no
+       longer fell
      - 4,247, the router stopped after 4 rounds because the count no longer fell
    * - Setup and hold after routing, unrouted nets
-     - not reached
-     - not reached: extraction refuses the layout on 588 shorts
-   * - Run time
-     - 43 min up to the stop (4 threads)
-     - 18 min up to the failed final report (4 threads)
+     - not reached, extraction refuses the layout on 240 shorts
+     - not reached, extraction refuses the layout on 588 shorts
+   * - Run time (4 threads), up to the failed final report
+     - 43 min (22 min up to global routing, 21 min for the rest)
+     - 18 min
 
-``syn/config.mk`` keeps the settings of the first run, which left fewer faults and more setup
-slack. Most faults are M4 spacing, end-of-line and short faults, and in the second run more than
+``syn/config.mk`` keeps the settings of the first run. The second run left fewer faults, but
+neither comes near zero, and the first kept 59 ps more setup slack and met hold. Most faults are M4 spacing, end-of-line and short faults, and in the second run more than
 half of them involve a supply net. The largest clusters are at the pin edges of ``fakeregfile`` macros, whose
 signal and supply pins are all on M4 (for example 33 faults along the pin edge of one
 ``fakeregfile_128x64`` at x = 62.6 um in the second run). Global routing already overflowed (346

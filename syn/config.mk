@@ -24,8 +24,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan. The macros take about three quarters of the synthesized area. A larger core
-# (35%, density 0.45, 4 um halo) left the router with more faults than these settings. Most
-# faults sit at the macros' M4 pin edges beside supply wires, which neither setting clears.
+# (35%, density 0.45, 4 um halo) left the router fewer faults but lost the setup margin and
+# missed hold. Most faults sit at the macros' M4 pin edges beside supply wires, which neither
+# setting clears.
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
