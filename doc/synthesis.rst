@@ -357,20 +357,21 @@ routing, ``5_route_drc.rpt`` and the router's log for the faults).
      - 18 min
 
 ``syn/config.mk`` keeps the settings of the first run. The second run left fewer faults, but
-neither comes near zero, and the first kept 59 ps more setup slack and met hold. Most faults are M4 spacing, end-of-line and short faults, and in the second run more than
-half of them involve a supply net. The largest clusters are at the pin edges of ``fakeregfile`` macros, whose
-signal and supply pins are all on M4 (for example 33 faults along the pin edge of one
-``fakeregfile_128x64`` at x = 62.6 um in the second run). Global routing already overflowed (346
-after design repair and 1,187 after timing repair in the first run).
+neither comes near zero, and the first kept 59 ps more setup slack and met hold. Most faults are
+M4 spacing, end-of-line and short faults, and more than half of them involve a supply net. The
+largest clusters are at the pin edges of ``fakeregfile`` macros, whose signal and supply pins are
+all on M4 (for example 33 faults along the pin edge of one ``fakeregfile_128x64`` at x = 62.6 um
+in the second run). Global routing already overflowed (346 after design repair and 1,187 after
+timing repair in the first run).
 
-The clock tree is the other cause. The ports are timed against the ideal clock with a minimum
+The port timing adds to the load. The ports are timed against the ideal clock with a minimum
 input delay of 40 ps, while the registers behind them see 342 to 892 ps of tree latency, so every
 input path misses hold by about that latency. The flow pads them with chains of hold buffers (for
-example 12 ``BUFx4`` on ``i_m_rdata[382]``), which adds 55,000 to 89,000 cells and most of the
-local congestion. The neighbours of the slice sit on the same clock tree, so the port delays
-should count from the tree's latency. That change to the constraints, and a macro grid that keeps
-the supply stripes off the pin edges, are the next steps. No RTL path misses setup after global
-routing.
+example more than twelve ``BUFx4`` on ``i_m_rdata[382]`` in the second run), which adds 55,000 to
+89,000 cells to place and route. The neighbours of the slice sit on the same clock tree, so the
+port delays should count from the tree's latency. That change to the constraints, and a macro
+grid that keeps the supply stripes off the pin edges, are the next steps. No RTL path misses
+setup after global routing.
 
 Equivalence
 ~~~~~~~~~~~
