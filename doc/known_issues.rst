@@ -37,6 +37,15 @@ Missed targets
        register-file counters. The ingress has no failing endpoint since its later change (+67 ps
        in ``make synth`` and +15 ps in ``make synth-small``, see the Synthesis document). Their worst figures move by up to 200 ps from one run to the next on the same
        RTL. The Synthesis document has the figures per unit.
+   * - Layout at the layout size (``make pnr``)
+     - 4,247 router DRC violations left in the second run and 5,664 in the first. After global routing the first run met setup (+62 ps at WC) and hold
+       (+0.05 ps at BC). There is no timing after detailed routing, because extraction refuses a
+       layout with shorts. ``make pnr``
+     - The faults cluster at the M4 pin edges of the ``fakeregfile`` macros beside supply wires,
+       and where global routing already overflowed. The ports are timed against the ideal clock
+       while the registers see 342 to 892 ps of clock tree latency, so hold repair puts 55,000 to
+       89,000 buffers on the input paths, which crowd the routing. The Synthesis document, under
+       Layout, has both runs.
 
 Features not complete
 ---------------------
@@ -48,7 +57,9 @@ Features not complete
    * - feature
      - state
    * - Layout (``make pnr``)
-     - Not built, so there is no routed netlist, hold timing, equivalence check or gate-level run.
+     - Placed and routed, but not free of router faults, so there is no timing after routing. The
+       routed netlist is proved equal to the RTL (``make equivalence``) and passes the gate-level
+       traffic test (``make gate``).
 
 Verification gaps
 -----------------
@@ -116,6 +127,11 @@ Design weaknesses
 - The bound on a whole-slice walk is 2 + 3R decided visits per set, not 1 + 2R, because a recorded
   line of another partition can turn dirty between a refused pass and the next one, and the held
   entry serves only its own partition. The figure comes from reasoning, and no test reaches it.
+- The B response fields (``o_s_bid``, ``o_s_bresp``) and the downstream AW and W payloads
+  (``o_m_awid``, ``o_m_awaddr``, ``o_m_wdata``, ``o_m_wstrb``) come from registers that no reset
+  clears, so they are unknown after reset until their first transfer, while their valid is low.
+  ``test_gate.test_gate_every_output_known`` fails on it in the RTL started from unknown values and
+  in both gate-level runs (``make gate``, ``make gate-synth``).
 - The maintenance engine keeps one op in flight, so a walk takes at least five cycles a set, about
   10,000 cycles for the whole slice at full size.
 - At the 256-set size, Verilator ``-Wall`` warns of unused upper bits of the bank RAM address in

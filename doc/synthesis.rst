@@ -131,8 +131,9 @@ drives 4 fF.
 
 The reset fans out to every control register and stays unbuffered until placement. Its delays are
 declared, but a false path from ``i_rst_n`` removes it from timing unless ``CRL_RESET_TIMED=1`` is
-in the environment. The layout steps from placement on must set that variable so that the reset
-is timed once it has a buffer tree.
+in the environment. The layout reads the SDC once, at the floorplan, and carries its constraints
+from step to step, so ``syn/reset_timed.tcl`` takes the false path back before every placement
+step and before the clock tree. From then on the reset is timed with its buffer tree.
 
 Results
 -------
@@ -341,3 +342,179 @@ ports), and every output endpoint but WREADY has at least 971 ps. WREADY is made
 and ``i_rst_n``, whose paths are false paths in synthesis. The same holds for the ``make synth``
 run, where the worst output endpoint has 975 ps. The worst slack of the whole slice in these two
 runs was -275 ps and -184 ps, in the tag pipeline, the MSHR file and the responses.
+
+Layout
+------
+
+The slice is laid out at the layout size (256 sets, 16 MSHRs, with the predictor, the join
+partition and the prefetch feedback in), from the same RTL and file lists as ``make synth``.
+The full size has about 380,000 cells and 377 macros, so the layout size is the one that goes
+through place and route. At 312,000 cells it is still far past 40,000, and it is laid out whole
+rather than unit by unit. ``make pnr`` runs ``make synth-small`` and hands its netlist to the
+stock OpenROAD-flow-scripts flow, which takes it from floorplan to GDS with the settings in
+``syn/config.mk`` and the SDC above. The flow does not synthesize again. The run
+writes to ``build/pnr`` and ends with ``syn/pnr_table.py``, which prints the results table. The
+target fails when a step fails, when a report is missing or unreadable, when a net is left
+unrouted, on any router DRC violation and on negative setup or hold slack at either corner.
+
+The floorplan is square at 45% core utilization. The macros are placed by the flow's macro placer
+with a 2 um halo, and standard cells are placed at a density of 0.60. Every step works at the
+slow corner (WC, the SS libraries), and the clock tree, routing and the final report time setup
+and hold at both WC and the fast corner (BC, the FF libraries). The fakeram Liberty files have one
+corner, so the macros have the same timing at both. ``syn/corner_report.tcl`` runs at the end of
+the flow and writes the slack of each corner, the counts, the areas and the number of unrouted
+nets to ``6_summary.rpt``, which the table script reads together with the router's DRC report.
+
+Results
+~~~~~~~
+
+The layout does not close yet. Two settings were tried, on the RTL of this release. After global
+routing the first run met setup and hold at both corners, and the second missed hold by 3.6 ps on
+six endpoints. In both runs the detailed router left thousands of spacing faults, so neither run
+reached the final report and its table. The figures below are
+from the flow's reports of each ``make pnr`` run (``5_global_route.rpt`` for timing after global
+routing, ``5_route_drc.rpt`` and the router's log for the faults).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Figure (``make pnr``)
+     - First run
+     - Second run
+   * - Core utilization, placement density, macro halo
+     - 45%, 0.60, 2 um
+     - 35%, 0.45, 4 um
+   * - Die (um)
+     - 600.6 x 600.6
+     - 680.5 x 680.5
+   * - Cell area and utilization after routing
+     - 170,199 um2, 48%
+     - 175,117 um2, 38%
+   * - Standard cells and macros in the routed netlist
+     - 415,842 and 143
+     - 455,250 and 143
+   * - Hold buffers (clock tree step and global routing)
+     - 51,233 and 3,664
+     - 82,066 and 6,487
+   * - Clock tree latency and skew
+     - 342 to 721 ps, 379 ps
+     - 509 to 892 ps, 383 ps
+   * - Setup worst slack at WC after global routing
+     - +62 ps, total 0 ps
+     - +3 ps, total 0 ps
+   * - Hold worst slack at BC after global routing
+     - +0.05 ps, no failing endpoint
+     - -3.6 ps, 6 failing endpoints
+   * - Router DRC violations left
+     - 5,664 (1,702 at the lowest), the router stopped after 8 rounds because the count no
+       longer fell
+     - 4,247, the router stopped after 4 rounds because the count no longer fell
+   * - Setup and hold after routing, unrouted nets
+     - not reached, extraction refuses the layout on 240 shorts
+     - not reached, extraction refuses the layout on 588 shorts
+   * - Run time (4 threads), up to the failed final report
+     - 43 min (22 min up to global routing, 21 min for the rest)
+     - 18 min
+
+``syn/config.mk`` keeps the settings of the first run. The second run left fewer faults, but
+neither comes near zero, and the first kept 59 ps more setup slack and met hold. Most faults are
+M4 spacing, end-of-line and short faults, and more than half of them involve a supply net. The
+largest clusters are at the pin edges of ``fakeregfile`` macros, whose signal and supply pins are
+all on M4 (for example 33 faults along the pin edge of one ``fakeregfile_128x64`` at x = 62.6 um
+in the second run). Global routing already overflowed (346 after design repair and 1,187 after
+timing repair in the first run).
+
+The port timing adds to the load. The ports are timed against the ideal clock with a minimum
+input delay of 40 ps, while the registers behind them see 342 to 892 ps of tree latency, so every
+input path misses hold by about that latency. The flow pads them with chains of hold buffers (for
+example more than twelve ``BUFx4`` on ``i_m_rdata[382]`` in the second run), which adds 55,000 to
+89,000 cells to place and route. The neighbours of the slice sit on the same clock tree, so the
+port delays should count from the tree's latency. That change to the constraints, and a macro
+grid that keeps the supply stripes off the pin edges, are the next steps. No RTL path misses
+setup after global routing.
+
+Equivalence
+~~~~~~~~~~~
+
+``make equivalence`` proves the routed netlist of the last ``make pnr`` equal to the RTL of the
+layout size. The reference is the RTL read with the macro Liberty files, so every macro is a box
+that the check compares at its pins. The synthesis stages of ``make synth-small`` guide the
+search. The whole slice is checked in one run, because it fits the checker's budget, so there is
+no split by unit. Registers are compared free (the netlist may power up in any state that the RTL
+can), and only a proof passes. A difference, a refused input or a run that ends without an answer
+fails the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 15 40
+
+   * - Netlist
+     - Result
+     - Run time
+     - Notes
+   * - Routed, second run
+     - equivalent (exit 0)
+     - 4 min 17 s
+     - 143 macros compared at their pins, registers free
+   * - Synthesized (``make synth-small``)
+     - equivalent (exit 0)
+     - 7 min 48 s
+     - the same job with ``EQUIV_NETLIST`` set to the synthesis netlist, on 2 threads
+
+Gate-level run
+~~~~~~~~~~~~~~
+
+``make gate`` runs the routed netlist in the simulator, and ``make gate-synth`` the netlist of
+``make synth-small``. Both use the platform's RVT cell models, where the flow keeps them, with
+their specify blocks left out, and the macro models of ``dv/macros``. The testbench top takes the
+netlist when ``CRL_NETLIST`` is defined, which leaves out the parameter overrides. Every register
+and macro word starts unknown. ``dv/tests/test_gate.py`` holds two tests, which compare every
+response, memory read and write-back with the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``test_gate_every_output_known``
+     - Every output bit, payloads included, is 0 or 1 in each of the first 64 cycles after reset.
+   * - ``test_gate_reset_and_traffic``
+     - The control outputs are known on every cycle from the first one after reset, and every
+       payload is known while its valid (or PREADY) is high. After the init walk it reads the ID
+       and BUILD registers, writes and reads back a way mask, a weight and STASH_PART, then
+       runs four read misses with fills, their hits, a partial write hit, 19 partial writes into
+       one set that evict dirty lines with write-backs, reads of the last four, a stash write
+       miss, a stash write hit on a partition 0 line, and the counters of partitions 0 and 2.
+
+The upstream drivers of the testbench leave the AR and AW fields unknown until their first
+transfer. ARREADY and AWREADY follow the partition and length of the request on offer even while
+its valid is low (see the Known issues), so with unknown fields both ready outputs go unknown
+once the init walk ends, in the RTL too. The test drives the idle fields to zero, as a real
+master drives them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 20 34
+
+   * - Run
+     - ``test_gate_reset_and_traffic``
+     - ``test_gate_every_output_known``
+     - Run time
+   * - ``make gate``, routed netlist of the second run
+     - pass
+     - known failure
+     - 23 min 19 s (7,559 ns of simulated time)
+   * - ``make gate-synth``
+     - pass
+     - known failure
+     - 19 min 24 s
+
+Every control output is known from the first cycle after reset in both netlists, and the traffic
+test matches the model. The check of every output fails on six payload outputs (``s_axi_bid``,
+``s_axi_bresp``, ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_wdata`` and ``m_axi_wstrb``), which come
+from registers that no reset clears and stay unknown until their first transfer. The RTL, run in
+the simulator from unknown values with the same test, fails the same way, and passes the traffic
+test. The Known issues document lists the failure, so ``make gate`` reports it as known and
+passes on the traffic test.
