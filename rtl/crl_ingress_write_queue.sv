@@ -114,11 +114,21 @@ module crl_ingress_write_queue
     end
   end
 
+  // Response fields, reset because BID and BRESP show the slot under the response pointer
+  // while BVALID is low
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      id_r <= '{default: '0};
+      error_r <= '{default: 1'b0};
+    end else if (i_push) begin
+      id_r[push_slot] <= i_push_id;
+      error_r[push_slot] <= i_push_error;
+    end
+  end
+
   // Payload, no reset
   always_ff @(posedge i_clk) begin
     if (i_push) begin
-      id_r[push_slot] <= i_push_id;
-      error_r[push_slot] <= i_push_error;
       len_r[push_slot] <= i_push_len;
       entry_r[push_slot] <= i_push_entry;
     end
