@@ -7,6 +7,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
@@ -44,6 +45,36 @@ RETIRED_HEADER = (
     "# Rows that left the mutant table because their line is gone or their mutant does not build\n"
     "id\treason\n"
 )
+
+
+class JobSlots:
+    """Slots of make's job server, when the runner is started by make -j.
+
+    Every run but one waits for a token from make before it starts, so that the runs share the
+    cores with the other targets of the same make. The one free slot is the one make gave us."""
+
+    def __init__(self):
+        self.fifo = None
+        self.own_slot = threading.Lock()
+        auth = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if auth:
+            try:
+                self.fifo = os.open(auth[1], os.O_RDWR)
+            except OSError:
+                self.fifo = None
+
+    def run(self, function, *args):
+        if self.fifo is None or self.own_slot.acquire(blocking=False):
+            try:
+                return function(*args)
+            finally:
+                if self.fifo is not None:
+                    self.own_slot.release()
+        token = os.read(self.fifo, 1)
+        try:
+            return function(*args)
+        finally:
+            os.write(self.fifo, token)
 
 
 class Outcome:
@@ -300,9 +331,12 @@ def main():
 
     # Every named test must pass on the unchanged RTL first, or its kills mean nothing
     tests = sorted({row["test"] for row in rows})
+    slots = JobSlots()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baselines = [pool.submit(run_baseline, test, out, args.rtl.resolve(), args.timeout) for test in tests]
-        mutants = [pool.submit(run_mutant, row, out, args.rtl.resolve(), args.timeout, row["id"] in equivalent)
+        baselines = [pool.submit(slots.run, run_baseline, test, out, args.rtl.resolve(), args.timeout)
+                     for test in tests]
+        mutants = [pool.submit(slots.run, run_mutant, row, out, args.rtl.resolve(), args.timeout,
+                               row["id"] in equivalent)
                    for row in rows]
         baseline = dict(future.result() for future in baselines)
         finished = [future.result() for future in mutants]
