@@ -19,7 +19,43 @@ ELAB_TARGETS := $(BUILDS:%=elab-%)
 
 .PHONY: ci lint elab test coverage model mutants mutants-ci synth synth-small clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
-ci: lint test elab formal mutants-ci coverage
+# The checks share one pool of job slots, one a core, whether make ci or a single step was
+# called. A make that already holds slots from its caller takes no new pool.
+JOBS ?= $(shell nproc)
+SUB_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
+CI_DIR := $(BUILD_DIR)/ci
+
+# Steps of make ci, longest first. They run side by side, each prints its output in one piece
+# when it ends, and the summary fails when any step failed.
+CI_STEPS := coverage test mutants-ci formal lint elab
+CI_RUNS := $(CI_STEPS:%=ci-%)
+
+.PHONY: ci $(CI_RUNS)
+
+ci:
+	@mkdir -p $(CI_DIR)
+	@rm -f $(CI_STEPS:%=$(CI_DIR)/%.status)
+	-@$(MAKE) --no-print-directory -k $(SUB_JOBS) --output-sync=recurse $(CI_RUNS)
+	@passed=0; failed=0; \
+	for step in $(CI_STEPS); do \
+	  if [ -f $(CI_DIR)/$$step.status ]; then read status wall cpu < $(CI_DIR)/$$step.status; \
+	  else status=missing; wall=0; cpu=0; fi; \
+	  if [ "$$status" = 0 ]; then verdict=passed; passed=$$((passed + 1)); \
+	  else verdict="FAILED ($$status)"; failed=$$((failed + 1)); fi; \
+	  printf '%-12s %-14s %6s s wall %7s s CPU\n' $$step "$$verdict" $$wall $$cpu; \
+	done; \
+	echo "steps: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+# A step's CPU time is that of every process below it, as the shell's times builtin gives it.
+# The builtin must run in the recipe's own shell, because a subshell has no children.
+$(CI_RUNS): ci-%:
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory $* || status=$$?; \
+	times > $(CI_DIR)/$*.times; \
+	cpu=$$(awk 'END { split($$1, user, /[ms]/); split($$2, kernel, /[ms]/); \
+	  printf "%.0f", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2] }' $(CI_DIR)/$*.times); \
+	echo "$$status $$(( $$(date +%s) - start )) $$cpu" > $(CI_DIR)/$*.status
 
 lint: $(LINT_TARGETS)
 
@@ -33,10 +69,18 @@ $(ELAB_TARGETS): elab-%: rtl/crl_%.f
 	$(SYNTH_LINT) --top $(TOP) -F $<
 
 # Every testbench runs even after a failure, and the target fails if any did
+TEST_BENCHES := dv $(UNIT_BENCHES)
+TEST_RUNS := $(TEST_BENCHES:%=test-%)
+
+.PHONY: $(TEST_RUNS)
+
 test:
+	@mkdir -p $(CI_DIR)/test
+	@rm -f $(CI_DIR)/test/*.status
+	-@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(TEST_RUNS)
 	@passed=0; failed=0; \
-	for bench in dv $(UNIT_BENCHES); do \
-	  if $(MAKE) -C $$bench test; then \
+	for bench in $(TEST_BENCHES); do \
+	  if [ "$$(cat $(CI_DIR)/test/$$(echo $$bench | tr / -).status 2>/dev/null)" = 0 ]; then \
 	    passed=$$((passed + 1)); \
 	  else \
 	    failed=$$((failed + 1)); \
@@ -45,6 +89,10 @@ test:
 	done; \
 	echo "testbenches: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+$(TEST_RUNS): test-%:
+	@status=0; $(MAKE) -C $* test || status=$$?; \
+	echo $$status > $(CI_DIR)/test/$(subst /,-,$*).status
 
 # Partition isolation target on the 256-set build, outside the regular suite for its run time
 .PHONY: isolation
@@ -84,14 +132,15 @@ formal:
 
 # One-line RTL faults from dv/mutants/mutants.tsv, each run on its own copy of the RTL. CI runs
 # the rows of the units listed here, and a unit joins the list once its own tests pass.
-MUTANT_JOBS ?= 8
+MUTANT_JOBS ?= $(JOBS)
 MUTANT_UNITS := ingress mshr tag_pipe banks wbb responses regs feedback maint
 
+# Under make -j the runner takes a job slot for each run beyond its first
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --out $(BUILD_DIR)/mutants
+	+$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --out $(BUILD_DIR)/mutants
 
 mutants-ci:
-	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --out $(BUILD_DIR)/mutants-ci --units $(MUTANT_UNITS)
+	+$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --out $(BUILD_DIR)/mutants-ci --units $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD_DIR)

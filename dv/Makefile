@@ -9,7 +9,9 @@ endif
 BUILD ?= $(ROOT)/build
 RESULTS ?= $(BUILD)/results.txt
 SEED ?= 1
-JOBS ?= 8
+JOBS ?= $(shell nproc)
+# A make that already holds job slots from its caller takes no new pool
+SUB_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 RUN_TIMEOUT ?= 900
 VERILATOR ?= verilator
 
@@ -51,14 +53,14 @@ VL_RUNS := $(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(BUILD)/tb-verilat
 
 test:
 	@rm -f $(SIM_RUNS)
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) -f $(firstword $(MAKEFILE_LIST)) runs
+	-@$(MAKE) --no-print-directory -k $(SUB_JOBS) -f $(firstword $(MAKEFILE_LIST)) runs
 	@$(PYTHON) $(TESTS_DIR)/summary.py --known $(TESTS_DIR)/known_failures.txt --results $(RESULTS) --title simulator $(SIM_RUNS)
 
 runs: $(SIM_RUNS)
 
 test-verilator:
 	@rm -f $(VL_RUNS)
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) -f $(firstword $(MAKEFILE_LIST)) verilator-runs
+	-@$(MAKE) --no-print-directory -k $(SUB_JOBS) -f $(firstword $(MAKEFILE_LIST)) verilator-runs
 	@$(PYTHON) $(TESTS_DIR)/summary.py --known $(TESTS_DIR)/known_failures.txt --results $(BUILD)/results-verilator.txt --title Verilator $(VL_RUNS)
 
 verilator-runs: $(VL_RUNS)
@@ -107,7 +109,7 @@ $(BUILD)/tb-verilator/$(1)/obj/Vtop: $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.f) 
 		-F $(RTL_DIR)/$(call config,$(1),1) $(TB_TOP) \
 		-GSETS=$(call config,$(1),2) -GMSHRS=$(call config,$(1),3) \
 		$(COCOTB_SHARE)/lib/verilator/verilator.cpp > $$(@D)/verilate.log 2>&1
-	@$(MAKE) --no-print-directory -s -j4 -C $$(@D) -f Vtop.mk > $$(@D)/build.log 2>&1
+	@$(MAKE) --no-print-directory -s $(SUB_JOBS) -C $$(@D) -f Vtop.mk > $$(@D)/build.log 2>&1
 endef
 $(foreach b,$(BUILDS),$(eval $(call verilator_build,$(b))))
 

@@ -12,7 +12,8 @@ FORMAL_DIR := $(ROOT)/dv/formal
 SBY ?= sby
 PROVE_TIMEOUT ?= 900
 SIM_TIMEOUT ?= 300
-JOBS ?= 4
+JOBS ?= $(shell nproc)
+SUB_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 
 # Proofs: sby file and task
 PROOFS := \
@@ -46,7 +47,7 @@ PROOF_RESULTS := $(foreach p,$(PROOFS),$(BUILD_DIR)/$(subst :,_,$(p)).result)
 prove:
 	@mkdir -p $(BUILD_DIR)
 	@rm -f $(PROOF_RESULTS)
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) -f $(firstword $(MAKEFILE_LIST)) proofs
+	-@$(MAKE) --no-print-directory -k $(SUB_JOBS) -f $(firstword $(MAKEFILE_LIST)) proofs
 	@pass=0; fail=0; \
 	for p in $(PROOFS); do \
 		result=$(BUILD_DIR)/$$(echo $$p | tr : _).result; \
