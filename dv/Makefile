@@ -38,16 +38,34 @@ default_MODULES := $(SUITE) $(COVERAGE_TESTS)
 lean_MODULES := $(SUITE) $(COVERAGE_TESTS)
 small_MODULES := test_random test_review test_serial test_partitions test_protocol test_maint
 
+# Long modules run in parts, so that no single run holds up the suite. Part K of N runs every
+# Nth test of the file from the Kth, and the last part runs every test that no other part
+# names, so a test the file's text does not show is never left out.
+test_maint_PARTS := 4
+
 config = $(word $(2),$($(1)_CONFIG))
 
-sim_env = COCOTB_TOPLEVEL=crl_tb_top COCOTB_TEST_MODULES=$(2) COCOTB_RANDOM_SEED=$(SEED) \
+# Runs of a module: the module, or MODULE.K for each of its parts
+runs = $(if $($(1)_PARTS),$(addprefix $(1).,$(shell seq $($(1)_PARTS))),$(1))
+test_names = $(shell sed -n 's/^[[:space:]]*async def \(test_[A-Za-z0-9_]*\).*/\1/p' $(TESTS_DIR)/$(1).py \
+	| awk '(NR - 1) % $(3) $(4) $(2) - 1')
+empty :=
+bar_list = $(subst $(empty) $(empty),|,$(strip $(1)))
+part_filter = $(if $(filter $(2),$(3)), \
+	COCOTB_TEST_FILTER='^$(1)\.(?!($(call bar_list,$(call test_names,$(1),$(3),$(3),!=)))\b)', \
+	COCOTB_TEST_FILTER='^$(1)\.($(call bar_list,$(call test_names,$(1),$(2),$(3),==)))\b')
+test_filter = $(if $(suffix $(1)),$(call part_filter,$(basename $(1)),$(subst .,,$(suffix $(1))),$($(basename $(1))_PARTS)))
+
+sim_env = COCOTB_TOPLEVEL=crl_tb_top COCOTB_TEST_MODULES=$(basename $(2)) $(call test_filter,$(2)) \
+	COCOTB_RANDOM_SEED=$(SEED) \
 	PYTHONPATH=$(TESTS_DIR):$(MODEL_DIR) CRL_BUILD=$(1) CRL_SEED=$(SEED) \
 	CRL_SETS=$(call config,$(1),2) CRL_MSHRS=$(call config,$(1),3) \
 	CRL_PREDICTOR=$(call config,$(1),4) CRL_JOIN=$(call config,$(1),5) \
 	CRL_FEEDBACK=$(call config,$(1),6)
 
-SIM_RUNS := $(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(BUILD)/tb/$(b)/$(m)/results.xml))
-VL_RUNS := $(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(BUILD)/tb-verilator/$(b)/$(m)/results.xml))
+BUILD_RUNS = $(foreach m,$($(1)_MODULES),$(call runs,$(m)))
+SIM_RUNS := $(foreach b,$(BUILDS),$(foreach r,$(call BUILD_RUNS,$(b)),$(BUILD)/tb/$(b)/$(r)/results.xml))
+VL_RUNS := $(foreach b,$(BUILDS),$(foreach r,$(call BUILD_RUNS,$(b)),$(BUILD)/tb-verilator/$(b)/$(r)/results.xml))
 
 .PHONY: test test-verilator runs verilator-runs coverage
 
@@ -65,7 +83,8 @@ test-verilator:
 
 verilator-runs: $(VL_RUNS)
 
-# Simulator runs, one per build and test module
+# Simulator runs, one per build and test module or part. The whole module of a split one
+# stays a target, for single runs such as the mutants'.
 define sim_run
 $(BUILD)/tb/$(1)/$(2)/results.xml:
 	@mkdir -p $$(@D)
@@ -77,7 +96,7 @@ $(BUILD)/tb/$(1)/$(2)/results.xml:
 		$(call SIM_PARAM,SETS,$(call config,$(1),2)) $(call SIM_PARAM,MSHRS,$(call config,$(1),3)) \
 		$(call SIM_RANDOM_START,$(SEED),crl_llc_slice) > sim.log 2>&1; echo $$$$? > sim.rc
 endef
-$(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(eval $(call sim_run,$(b),$(m)))))
+$(foreach b,$(BUILDS),$(foreach r,$(sort $($(b)_MODULES) $(call BUILD_RUNS,$(b))),$(eval $(call sim_run,$(b),$(r)))))
 
 # The isolation target streams four slice capacities, so it runs alone on the small build.
 ISOLATION_RUN := $(BUILD)/tb/small/test_isolation/results.xml
@@ -124,7 +143,7 @@ $(BUILD)/tb-verilator/$(1)/$(2)/results.xml: $(BUILD)/tb-verilator/$(1)/obj/Vtop
 		timeout $(VL_RUN_TIMEOUT) $$< +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 		+verilator+coverage+file+$$(@D)/coverage.dat > sim.log 2>&1; echo $$$$? > sim.rc
 endef
-$(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(eval $(call verilator_run,$(b),$(m)))))
+$(foreach b,$(BUILDS),$(foreach r,$(sort $($(b)_MODULES) $(call BUILD_RUNS,$(b))),$(eval $(call verilator_run,$(b),$(r)))))
 
 # Line and branch coverage of the Verilator runs, merged over every build, and the test plan's
 # cover points. A failing run fails coverage too, unless it is a known failure.

@@ -11,6 +11,11 @@ import yaml
 
 
 def run_name(path):
+    """Build and test module of a run. The parts of a split module (test_maint.2) report as the module."""
+    return f"{path.parent.parent.name}/{path.parent.name.split('.')[0]}"
+
+
+def run_label(path):
     return f"{path.parent.parent.name}/{path.parent.name}"
 
 
@@ -71,23 +76,23 @@ def main():
         path = Path(name)
         if not path.exists():
             failed += 1
-            lines.append(f"FAIL {run_name(path)}: no results file, see {path.parent / 'sim.log'}")
+            lines.append(f"FAIL {run_label(path)}: no results file, see {path.parent / 'sim.log'}")
             continue
         status = path.parent / "sim.rc"
         code = status.read_text().strip() if status.exists() else "missing"
         if code != "0":
             # Assertions in the RTL, a time-out or a crash show only in the exit status.
             failed += 1
-            lines.append(f"FAIL {run_name(path)}: simulator exit status {code}, see {path.parent / 'sim.log'}")
+            lines.append(f"FAIL {run_label(path)}: simulator exit status {code}, see {path.parent / 'sim.log'}")
         try:
             cases = read_cases(path)
         except ElementTree.ParseError as error:
             failed += 1
-            lines.append(f"FAIL {run_name(path)}: unreadable results ({error})")
+            lines.append(f"FAIL {run_label(path)}: unreadable results ({error})")
             continue
         if not cases:
             failed += 1
-            lines.append(f"FAIL {run_name(path)}: no test ran")
+            lines.append(f"FAIL {run_label(path)}: no test ran")
         for case, message in cases:
             if message is None:
                 passed += 1
