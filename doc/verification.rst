@@ -75,7 +75,7 @@ instead.
 Running
 ~~~~~~~
 
-``make mutants`` runs every live row, eight at a time (``MUTANT_JOBS`` changes that). For each
+``make mutants`` runs every live row, one a core (``MUTANT_JOBS`` changes that). For each
 row the runner copies ``rtl/`` to ``build/mutants/<id>/rtl``, changes the line and runs the named
 test on the copy. The top-level and unit testbench makefiles take their RTL folder from
 ``RTL_DIR`` for this. Each named test also runs once on an unchanged copy, and a row whose test
@@ -129,8 +129,9 @@ rows named.
 ``make ci`` runs ``make mutants-ci``, which is the same run restricted to the units listed in
 ``MUTANT_UNITS`` in the top makefile. A unit joins that list in the change where its own tests
 first pass. All nine units with rows (ingress, MSHR file, tag pipeline, banks, WBB, responses,
-registers, feedback and the maintenance engine) are listed. In the CI run (``.ci/run`` on a clean
-clone, eight jobs) the table took about 7 minutes, most of it in the top-level rows.
+registers, feedback and the maintenance engine) are listed. Under ``make ci`` the runner takes a
+job slot from make for every run beyond its first, so the mutants share the cores with the other
+steps.
 
 Results
 ~~~~~~~
@@ -388,7 +389,7 @@ The target fails when any of these holds:
 * a run left no coverage data or no cover point data, an exclusion matches nothing, or the
   tracefile holds a line that the script cannot read
 
-``make ci`` runs the target after lint, the tests, the synthesis lint and the proofs. Each Verilator
+``make ci`` runs the target beside its other steps. Each Verilator
 run may take 30 minutes (``VL_RUN_TIMEOUT``), twice the simulator's limit, because the coverage
 models run slower and the maintenance tests wait out their walk limit until the tag pipeline takes
 maintenance ops.
@@ -639,3 +640,35 @@ engine. A scratch copy of the racing and R-2 tests with the command left out ran
 traffic phases without a false mismatch and failed where a missing command must fail. That run also
 showed that a WBB entry presented on a stalled AW channel already counts as sent, so the R-2 tests
 hold the channel with an earlier write-back and overtake the entry queued behind it.
+
+Continuous integration
+----------------------
+
+CI runs ``.ci/run`` on a clean clone. The script installs the Python packages into ``build/venv``
+and calls ``make ci``, which runs lint, the testbenches (``make test``), the synthesis lint
+(``make elab``), the proofs, the CI mutants and the Verilator coverage.
+
+These steps run side by side and share one pool of job slots, one a core. ``nproc`` gives the
+number, and ``JOBS=N`` on the make command line overrides it. Every make below ``make ci`` takes
+its slots from that pool rather than opening its own, and the mutant runner takes a slot for each
+run beyond its first. The machine is therefore never loaded beyond its cores, which matters
+because every run has a wall-clock limit. A step's output is held back until the step ends and is
+then printed in one piece, so the log reads as if the steps had run one after another in the order
+they finished. Inside a step every run goes on after a failure, as before, and a failed step fails
+``make ci`` whatever the others did. The log ends with a table of the steps, each with its result,
+wall time and CPU time (summed over every process the step started), followed by
+``steps: 6 passed, 0 failed``.
+
+A long test module runs in parts, so that no single run holds up the suite. ``test_maint`` is split
+into four runs on every build, in the simulator and under Verilator (``test_maint_PARTS`` in
+``dv/Makefile``). Part K runs every fourth test of the file from the Kth, selected through
+``COCOTB_TEST_FILTER``, and the last part runs every test that the other parts do not name, so a
+new test is never left out. The parts report under the module's name (for example
+``default/test_maint.test_flush_idle``), so the known failures and the coverage merge see no
+difference. cocotb seeds each test from its own name, so a test draws the same values in a part
+as in the whole module. The whole module stays a make target for single runs, such as the
+mutants'. Another module is split by adding its own ``_PARTS`` line.
+
+Each Verilator build is compiled once and shared by all of its runs. The simulator compiles the
+slice at every run, in well under a second of CPU time against 10 seconds to several minutes of
+simulation, so a compiled image is not reused.

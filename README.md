@@ -77,7 +77,8 @@ point.
 The test command is `make ci`, which runs lint, the unit and top-level tests, the synthesis lint, the
 proofs, the mutants and the coverage measurement.
 CI runs `.ci/run`, which installs the Python packages into a virtual environment under `build/` and then
-calls `make ci`.
+calls `make ci`. The steps run side by side with one job a core (`make ci JOBS=4` takes four), and the
+log ends with each step's result, wall time and CPU time.
 
 | target | what it does |
 |---|---|
