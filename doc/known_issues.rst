@@ -79,9 +79,9 @@ Verification gaps
   upstream AR to the downstream AR, an upper bound on the specified wait.
 - The maintenance walk has no specified rate, so its tests only bound completion generously
   (16 cycles a set plus a margin).
-- ``make ci`` took 43 minutes in ``.ci/run`` on a clean clone, above the half hour it aims at. The
-  Verilator coverage run (16 minutes), the top-level suite (10 minutes) and the mutants (7
-  minutes) take most of it.
+- ``make ci`` took 44 minutes in ``.ci/run`` on a clean clone, above the half hour it aims at, but
+  only while other jobs held about three quarters of the machine. Its 90 minutes of CPU time come
+  to about 12 minutes on 8 idle cores, which has not yet been measured.
 - The protocol models leave out error fills, maintenance, partitions beyond a requester with no
   allocatable way, replacement, and more than one set or bank.
 

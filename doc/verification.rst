@@ -672,3 +672,47 @@ mutants'. Another module is split by adding its own ``_PARTS`` line.
 Each Verilator build is compiled once and shared by all of its runs. The simulator compiles the
 slice at every run, in well under a second of CPU time against 10 seconds to several minutes of
 simulation, so a compiled image is not reused.
+
+Run time
+~~~~~~~~
+
+The full ``.ci/run`` on a clean clone passed in 44 minutes (2,632 s) on 8 cores, while other jobs
+kept the load average between 20 and 26, so the steps had about two of the eight cores on average.
+The closing table of that run gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Step
+     - Wall time (s)
+     - CPU time (s)
+   * - ``coverage``
+     - 2,609
+     - 1,481
+   * - ``test``
+     - 2,398
+     - 1,156
+   * - ``mutants-ci``
+     - 2,427
+     - 2,365
+   * - ``formal``
+     - 1,245
+     - 391
+   * - ``lint``
+     - 35
+     - 12
+   * - ``elab``
+     - 6
+     - 1
+   * - ``.ci/run`` in all
+     - 2,632
+     - 5,423
+
+The CPU time is the better guide on a shared machine. Its 90 minutes come to about 12 minutes of
+wall time on 8 idle cores and about 45 minutes on 2, plus the package install, because the
+longest single runs take only a few minutes of CPU time. The mutants take the largest share, much
+of it in the Verilator builds of a unit testbench for every unit row. Right after that run, with the load
+average between 4 and 16, the simulator suite alone (``make -C dv test``) took 3.6 minutes of wall
+time and 12 minutes of CPU time, where it had taken 10 minutes before ``test_maint`` was split. A
+new step, such as a soak, is added to ``CI_STEPS`` in the top makefile and shares the same slots.
