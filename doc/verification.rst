@@ -651,10 +651,10 @@ and calls ``make ci``, which runs lint, the testbenches (``make test``), the syn
 These steps run side by side and share one pool of job slots, one a core. ``nproc`` gives the
 number, and ``JOBS=N`` on the make command line overrides it. Every make below ``make ci`` takes
 its slots from that pool rather than opening its own, and the mutant runner takes a slot for each
-run beyond its first. The machine is therefore never loaded beyond its cores, which matters
-because every run has a wall-clock limit. A step's output is held back until the step ends and is
-then printed in one piece, so the log reads as if the steps had run one after another in the order
-they finished. Inside a step every run goes on after a failure, as before, and a failed step fails
+run beyond its first. The load therefore stays near one job a core, which matters because every
+run has a wall-clock limit. A step's output is held back until the step ends and is then printed
+in one piece, so the log reads as if the steps had run one after another in the order they
+finished. Inside a step every run goes on after a failure, as before, and a failed step fails
 ``make ci`` whatever the others did. The log ends with a table of the steps, each with its result,
 wall time and CPU time (summed over every process the step started), followed by
 ``steps: 6 passed, 0 failed``.
@@ -670,8 +670,8 @@ as in the whole module. The whole module stays a make target for single runs, su
 mutants'. Another module is split by adding its own ``_PARTS`` line.
 
 Each Verilator build is compiled once and shared by all of its runs. The simulator compiles the
-slice at every run, in well under a second of CPU time against 10 seconds to several minutes of
-simulation, so a compiled image is not reused.
+slice at every run, in well under a second of CPU time against several seconds to a minute or more
+of simulation, so a compiled image is not reused.
 
 Run time
 ~~~~~~~~
