@@ -98,9 +98,9 @@ Verification gaps
   is checked only on lines that no request evicts (WK-2 and MR-4). Against the walk without its
   WBB claim, MR-4 failed on that limit but its walk still finished within the budget, so no test
   shows requests taking every freed entry from the walk.
-- ``make ci`` took 43 minutes in ``.ci/run`` on a clean clone, above the half hour it aims at. The
-  Verilator coverage run (16 minutes), the top-level suite (10 minutes) and the mutants (7
-  minutes) take most of it.
+- ``make ci`` took 44 minutes in ``.ci/run`` on a clean clone, above the half hour it aims at, but
+  only while other jobs held about three quarters of the machine. Its 90 minutes of CPU time come
+  to about 12 minutes on 8 idle cores, which has not yet been measured.
 - The random soak (``test_soak``) cannot see when the maintenance walk visits a set, so its
   cover points for requests meeting the walk rest on an even spread of the run over the sets. It
   checks no partition counters, no minimum occupancy and no prefetch feedback, and it checks

@@ -9,7 +9,9 @@ endif
 BUILD ?= $(ROOT)/build
 RESULTS ?= $(BUILD)/results.txt
 SEED ?= 1
-JOBS ?= 8
+JOBS ?= $(shell nproc)
+# A make that already holds job slots from its caller takes no new pool
+SUB_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 RUN_TIMEOUT ?= 900
 VERILATOR ?= verilator
 
@@ -37,16 +39,34 @@ lean_MODULES := $(SUITE) $(COVERAGE_TESTS)
 small_MODULES := test_random test_review test_serial test_partitions test_protocol test_maint test_walk \
 	test_ready
 
+# Long modules run in parts, so that no single run holds up the suite. Part K of N runs every
+# Nth test of the file from the Kth, and the last part runs every test that no other part
+# names, so a test the file's text does not show is never left out.
+test_maint_PARTS := 4
+
 config = $(word $(2),$($(1)_CONFIG))
 
-sim_env = COCOTB_TOPLEVEL=crl_tb_top COCOTB_TEST_MODULES=$(2) COCOTB_RANDOM_SEED=$(SEED) \
+# Runs of a module: the module, or MODULE.K for each of its parts
+runs = $(if $($(1)_PARTS),$(addprefix $(1).,$(shell seq $($(1)_PARTS))),$(1))
+test_names = $(shell sed -n 's/^[[:space:]]*async def \(test_[A-Za-z0-9_]*\).*/\1/p' $(TESTS_DIR)/$(1).py \
+	| awk '(NR - 1) % $(3) $(4) $(2) - 1')
+empty :=
+bar_list = $(subst $(empty) $(empty),|,$(strip $(1)))
+part_filter = $(if $(filter $(2),$(3)), \
+	COCOTB_TEST_FILTER='^$(1)\.(?!($(call bar_list,$(call test_names,$(1),$(3),$(3),!=)))\b)', \
+	COCOTB_TEST_FILTER='^$(1)\.($(call bar_list,$(call test_names,$(1),$(2),$(3),==)))\b')
+test_filter = $(if $(suffix $(1)),$(call part_filter,$(basename $(1)),$(subst .,,$(suffix $(1))),$($(basename $(1))_PARTS)))
+
+sim_env = COCOTB_TOPLEVEL=crl_tb_top COCOTB_TEST_MODULES=$(basename $(2)) $(call test_filter,$(2)) \
+	COCOTB_RANDOM_SEED=$(SEED) \
 	PYTHONPATH=$(TESTS_DIR):$(MODEL_DIR) CRL_BUILD=$(1) CRL_SEED=$(SEED) \
 	CRL_SETS=$(call config,$(1),2) CRL_MSHRS=$(call config,$(1),3) \
 	CRL_PREDICTOR=$(call config,$(1),4) CRL_JOIN=$(call config,$(1),5) \
 	CRL_FEEDBACK=$(call config,$(1),6)
 
-SIM_RUNS := $(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(BUILD)/tb/$(b)/$(m)/results.xml))
-VL_RUNS := $(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(BUILD)/tb-verilator/$(b)/$(m)/results.xml))
+BUILD_RUNS = $(foreach m,$($(1)_MODULES),$(call runs,$(m)))
+SIM_RUNS := $(foreach b,$(BUILDS),$(foreach r,$(call BUILD_RUNS,$(b)),$(BUILD)/tb/$(b)/$(r)/results.xml))
+VL_RUNS := $(foreach b,$(BUILDS),$(foreach r,$(call BUILD_RUNS,$(b)),$(BUILD)/tb-verilator/$(b)/$(r)/results.xml))
 
 # Random soak, one run per build and seed, and one per directed case in dv/tests/cases. CI runs
 # SOAK_CI_SEEDS on every build, and make soak runs SEEDS more seeds from SOAK_FIRST_SEED.
@@ -94,7 +114,7 @@ soak-runs: $(SOAK_RUNS)
 
 test:
 	@rm -f $(SIM_RUNS)
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) -f $(firstword $(MAKEFILE_LIST)) runs
+	-@$(MAKE) --no-print-directory -k $(SUB_JOBS) -f $(firstword $(MAKEFILE_LIST)) runs
 	@$(PYTHON) $(TESTS_DIR)/summary.py --known $(TESTS_DIR)/known_failures.txt --results $(RESULTS) --title simulator \
 		$(SOAK_REQUIRE) $(SIM_RUNS)
 
@@ -102,12 +122,13 @@ runs: $(SIM_RUNS)
 
 test-verilator:
 	@rm -f $(VL_RUNS)
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) -f $(firstword $(MAKEFILE_LIST)) verilator-runs
+	-@$(MAKE) --no-print-directory -k $(SUB_JOBS) -f $(firstword $(MAKEFILE_LIST)) verilator-runs
 	@$(PYTHON) $(TESTS_DIR)/summary.py --known $(TESTS_DIR)/known_failures.txt --results $(BUILD)/results-verilator.txt --title Verilator $(VL_RUNS)
 
 verilator-runs: $(VL_RUNS)
 
-# Simulator runs, one per build and test module
+# Simulator runs, one per build and test module or part. The whole module of a split one
+# stays a target, for single runs such as the mutants'.
 define sim_run
 $(BUILD)/tb/$(1)/$(2)/results.xml:
 	@mkdir -p $$(@D)
@@ -119,7 +140,7 @@ $(BUILD)/tb/$(1)/$(2)/results.xml:
 		$(call SIM_PARAM,SETS,$(call config,$(1),2)) $(call SIM_PARAM,MSHRS,$(call config,$(1),3)) \
 		$(call SIM_RANDOM_START,$(SEED),crl_llc_slice) > sim.log 2>&1; echo $$$$? > sim.rc
 endef
-$(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(eval $(call sim_run,$(b),$(m)))))
+$(foreach b,$(BUILDS),$(foreach r,$(sort $($(b)_MODULES) $(call BUILD_RUNS,$(b))),$(eval $(call sim_run,$(b),$(r)))))
 
 # The isolation target streams four slice capacities, so it runs alone on the small build.
 ISOLATION_RUN := $(BUILD)/tb/small/test_isolation/results.xml
@@ -151,7 +172,7 @@ $(BUILD)/tb-verilator/$(1)/obj/Vtop: $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.f) 
 		-F $(RTL_DIR)/$(call config,$(1),1) $(TB_TOP) \
 		-GSETS=$(call config,$(1),2) -GMSHRS=$(call config,$(1),3) \
 		$(COCOTB_SHARE)/lib/verilator/verilator.cpp > $$(@D)/verilate.log 2>&1
-	@$(MAKE) --no-print-directory -s -j4 -C $$(@D) -f Vtop.mk > $$(@D)/build.log 2>&1
+	@$(MAKE) --no-print-directory -s $(SUB_JOBS) -C $$(@D) -f Vtop.mk > $$(@D)/build.log 2>&1
 endef
 $(foreach b,$(BUILDS),$(eval $(call verilator_build,$(b))))
 
@@ -166,7 +187,7 @@ $(BUILD)/tb-verilator/$(1)/$(2)/results.xml: $(BUILD)/tb-verilator/$(1)/obj/Vtop
 		timeout $(VL_RUN_TIMEOUT) $$< +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 		+verilator+coverage+file+$$(@D)/coverage.dat > sim.log 2>&1; echo $$$$? > sim.rc
 endef
-$(foreach b,$(BUILDS),$(foreach m,$($(b)_MODULES),$(eval $(call verilator_run,$(b),$(m)))))
+$(foreach b,$(BUILDS),$(foreach r,$(sort $($(b)_MODULES) $(call BUILD_RUNS,$(b))),$(eval $(call verilator_run,$(b),$(r)))))
 
 # The CI soak seeds run under Verilator too, so that the coverage target sees the soak's bins.
 define verilator_soak_run
