@@ -5,8 +5,9 @@ Before the RTL was written, the plan was given to reviewers who had no part in i
 requirements and the plan. They worked concrete cases through it and reported the faults they could
 show. A second reading of the plan added cases R-1 to R-4, the move of the victim choice to T2
 added TP-1 to TP-5, and the review of the maintenance walk through the tag pipeline added MR-1 to
-MR-5. Each row gives the failing case, its
-severity, the fix now in the design (or the reason for none), and the test or run that covers it.
+MR-5. The bounded maintenance walk and the registered upstream readies were reviewed in the same
+way, which added WK-1 to WK-4. Each row gives the failing case, its severity, the fix now in the
+design (or the reason for none), and the test or run that covers it.
 Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs are ``make model``.
 
 .. list-table::
@@ -212,17 +213,19 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
        miss takes the way again just as the previous fill frees. The way is always pending, and a
        flush of the partition waits on it for as long as the stream lasts.
      - major
-     - None yet. The walk would have to tell a fill that was pending at its first visit from a later
-       one. Listed in the known issues.
-     - ``test_mr3_refilled_way_during_partition_flush`` (known failure)
+     - The first visit of a set records the ways that hold or await an in-scope line, with their
+       tags, and later visits handle only those. A tag write to a recorded way takes it out of the
+       record, because the new line is ordered after the command.
+     - ``test_mr3_refilled_way_during_partition_flush``
    * - MR-4
      - Other partitions keep the WBB full with their own evictions, and each freed entry is taken by
        an ingress op before the maintenance op reaches T3, so a write-back by the walk keeps
        replaying. Needs B responses timed against the walk.
      - minor
-     - None yet. A claim on the next free entry for the walk would bound it. Listed in the known
-       issues.
-     - none
+     - A maintenance op refused a WBB entry claims the next entry to free, ahead of waiting
+       requests.
+     - ``test_mr4_partition_flush_with_contested_entries`` (visit bound and four-entry check),
+       assertions ``a_held_only_for_walk`` and ``a_held_not_taken``
    * - MR-5
      - A flush or invalidate writes tags from T4 while an ingress op of another set reads the one-port
        tag RAMs in the same cycle.
@@ -230,3 +233,39 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
      - A maintenance op that may write tags keeps the T0 slot behind its T3 empty, like a miss.
      - ``test_mr5_partition_flush_beside_lookups``, ``test_mr5_partition_invalidate_beside_lookups``,
        assertion ``a_no_lookup_in_tag_write``
+   * - WK-1
+     - Partition p keeps 12 WBB entries busy with its own evictions while it is flushed. Entries are
+       free, so the walk's op is refused by p's cap without claiming one, and each entry p frees is
+       taken by p's own miss first. If the claim overrode the cap instead, two claims would take p
+       to 14.
+     - critical
+     - Maintenance write-backs count against their line's partition cap. A refusal below the
+       walk's limits claims the next entry to free, and while p is at 12 only an entry freed by p
+       can serve the claim.
+     - ``test_wk1_flush_of_partition_at_wbb_limit``, ``test_flush_partition_at_its_wbb_cap``,
+       assertion ``a_part_cap``
+   * - WK-2
+     - A whole-slice flush of a mostly dirty slice under traffic issues a write-back about every
+       five cycles while the WBB drains one line about every seven. With a claim on every freed
+       entry the walk holds the whole WBB, other partitions' dirty misses fill their table shares
+       and their next request blocks the AXI channel for everyone.
+     - major
+     - The walk holds at most four WBB entries at once, so twelve stay for requests.
+     - ``test_wk2_slice_flush_beside_dirty_misses`` (the other partition's progress and the
+       walk's write-backs in flight), assertion ``a_walk_limit``
+   * - WK-3
+     - The first visit records way 4 of set S, which awaits p's read miss. The fill errors and the
+       way is invalidated, so the fill never lands and S never finishes. If a later write then
+       allocates way 4, the revisit of an invalidate discards that acknowledged write.
+     - major
+     - The record keeps each way's tag. A tag write to a recorded way removes it, a visit drops a
+       recorded way that is invalid or holds another line, and the wait for a pending fill ends when
+       its fill slot frees for any reason.
+     - ``test_wk3_partition_flush_with_error_fill``,
+       ``test_wk3_partition_invalidate_with_error_fill``
+   * - WK-4
+     - Reset falls in a cycle where a registered ARREADY and ARVALID are both high, so the read is
+       taken on the reset edge and dropped.
+     - minor
+     - Each ready register's output is gated by the reset input.
+     - ``test_ready.test_requests_on_the_reset_edge``, assertion ``a_no_handshake_in_reset``
