@@ -98,11 +98,13 @@ Design weaknesses
   walk handles too, so a partition with a one-way WAY_MASK that streams misses into one set, timed
   against its fills, can hold a flush of its partition for as long as the stream lasts (review case
   MR-3). ``test_maint.test_mr3_refilled_way_during_partition_flush`` (every build) fails on it.
-- The tag pipeline's assertion ``a_newest_unsent_first`` fails in the random soak on the default
-  build while a flush of the join partition runs under mixed traffic (seed 1008, cycle 10060, kept
-  as the case ``dv/tests/cases/soak-default-join-flush-wbb.txt``). No check at the ports fails in
-  that run, and the cause has not been found. The simulator's exit status fails the run, which is
-  listed as a known failure.
+- The tag pipeline's assertion ``a_newest_unsent_first`` fails in the random soak while a
+  partition command that writes back runs under mixed traffic: a flush of the join partition on
+  the default build (seed 1008, cycle 10060) and a clean of partition 1 on the lean build (seed
+  1015, cycle 14126). Both are kept as cases, ``soak-default-join-flush-wbb.txt`` and
+  ``soak-lean-clean-wbb.txt`` in ``dv/tests/cases``. No check at the ports fails in those runs,
+  and the cause has not been found. The simulator's exit status fails the runs, which are listed
+  as known failures.
 - A maintenance write-back has no claim on a freed WBB entry, so other partitions' evictions, with
   B responses timed against the walk, can take every freed entry before the walk's op reaches T3
   (review case MR-4). No test shows it.
