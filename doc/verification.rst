@@ -753,3 +753,19 @@ fault, one ``name value`` pair a line (the knobs are listed in ``KNOBS`` of the 
 only in the simulator's exit status, is listed in ``dv/tests/known_failures.txt`` by its run name
 alone (``default/soak-default-join-flush-wbb``). With ``CRL_SOAK_TRACE=1`` a run writes every
 accepted request and register write, with its cycle, to ``soak_trace.txt`` in its run folder.
+
+Results
+~~~~~~~
+
+``make soak SEEDS=10`` was run from seeds 1001, 1011 and 1021, which makes 30 seeds on each build
+and 90 runs of 14,000 requests. Every check of the soak passed in every run, and every bin of the
+soak's cover points was hit in each batch of 30. Two runs fail only on the tag pipeline assertion
+``a_newest_unsent_first``, seed 1008 on the default build and seed 1015 on the lean build, both
+while a partition clean or flush runs. They are kept as cases and listed in Known issues. An
+earlier form of the soak met the same assertion on the default build at seed 1. A batch of 30
+runs took 7.5 to 9.5 minutes with three jobs on a shared machine, and the soak part of ``make
+test`` (six seeds and two cases) took one to two minutes with three jobs.
+
+We checked that the soak can fail by running it on copies of the RTL with three rows of the
+mutant table. m11 fails the downstream check (a read of a line while its write-back is in flight),
+m29 fails the read data check, and m31 trips RTL assertions.
