@@ -87,7 +87,8 @@ Verification gaps
   checks no partition counters, no minimum occupancy and no prefetch feedback, and it checks
   only that every full-line write to memory carried a value its line once held, not the order of
   the writes to one line. The specification gives no bound from a fill to its R beats, so the
-  soak's bound of 256 cycles with RREADY high is its own.
+  soak's bound of 256 cycles with RREADY high is its own. With mutant m31, which breaks the tag
+  pipeline's path for maintenance ops, only RTL assertions fail the soak and its own checks pass.
 - The protocol models leave out error fills, maintenance, partitions beyond a requester with no
   allocatable way, replacement, and more than one set or bank.
 

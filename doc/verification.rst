@@ -768,4 +768,4 @@ test`` (six seeds and two cases) took one to two minutes with three jobs.
 
 We checked that the soak can fail by running it on copies of the RTL with three rows of the
 mutant table. m11 fails the downstream check (a read of a line while its write-back is in flight),
-m29 fails the read data check, and m31 trips RTL assertions.
+m29 fails the read data check, and m31 trips RTL assertions while the soak's own checks pass.
