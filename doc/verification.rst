@@ -764,7 +764,9 @@ soak's cover points was hit in each batch of 30. Two runs fail only on the tag p
 while a partition clean or flush runs. They are kept as cases and listed in Known issues. An
 earlier form of the soak met the same assertion on the default build at seed 1. A batch of 30
 runs took 7.5 to 9.5 minutes with three jobs on a shared machine, and the soak part of ``make
-test`` (six seeds and two cases) took one to two minutes with three jobs.
+test`` (six seeds and two cases) took one to two minutes with three jobs. The six CI seeds also
+pass under Verilator and fill every bin there, which was checked with the testbench summary. A whole
+``make coverage`` run with the soak has not been made.
 
 We checked that the soak can fail by running it on copies of the RTL with three rows of the
 mutant table. m11 fails the downstream check (a read of a line while its write-back is in flight),
