@@ -994,6 +994,27 @@ alone (``default/soak-1001`` for seed 1001 on the default build). With ``CRL_SOA
 writes every accepted request and register write, with its cycle, to ``soak_trace.txt`` in its run
 folder.
 
+Results
+~~~~~~~
+
+``make soak SEEDS=10`` was run from seeds 1001, 1011 and 1021, which makes 30 seeds on each build
+and 90 runs of 14,000 requests. Every check of the soak passed in every run, and every bin of the
+soak's cover points was hit in each batch of 30. Two runs failed only on the tag pipeline assertion
+``a_newest_unsent_first``, seed 1008 on the default build and seed 1015 on the lean build, both
+while a partition clean or flush ran. The cause was the tag match's age order of the WBB entries,
+which took a newly allocated entry one cycle late, so a lookup in that cycle could pick an older,
+already sent entry of its line. It is fixed, both runs are kept as cases that ``make test`` runs,
+and ``test_maint.test_read_behind_eviction_of_cleaned_line`` reproduces it directly. An
+earlier form of the soak met the same assertion on the default build at seed 1. A batch of 30
+runs took 7.5 to 9.5 minutes with three jobs on a shared machine, and the soak part of ``make
+test`` (six seeds and two cases) took one to two minutes with three jobs. The six CI seeds also
+pass under Verilator and fill every bin there, which was checked with the testbench summary. A whole
+``make coverage`` run with the soak has not been made.
+
+We checked that the soak can fail by running it on copies of the RTL with three rows of the
+mutant table. m11 fails the downstream check (a read of a line while its write-back is in flight),
+m29 fails the read data check, and m31 trips RTL assertions while the soak's own checks pass.
+
 Continuous integration
 ----------------------
 
