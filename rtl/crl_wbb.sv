@@ -167,14 +167,21 @@ module crl_wbb
   logic                          wt_alloc;
   logic                          victim_write;
   wbb_idx_t                      alloc_entry;
+  logic       [ WBB_ENTRIES-1:0] free_onehot;
+  logic       [ WBB_ENTRIES-1:0] alloc_onehot;
   logic                          alloc_fire;
   line_addr_t                    alloc_line;
   part_t                         alloc_part;
 
-  assign alloc_fire  = cmd_alloc || wt_alloc;
-  assign alloc_entry = (cmd_alloc && i_cmd.held) ? held_entry_r : o_free_index;
-  assign alloc_line  = cmd_alloc ? i_cmd.alloc_line : i_wt.line;
-  assign alloc_part  = cmd_alloc ? i_cmd.alloc_part : i_wt.part;
+  assign alloc_fire   = cmd_alloc || wt_alloc;
+  assign alloc_entry  = (cmd_alloc && i_cmd.held) ? held_entry_r : o_free_index;
+
+  // The entry state takes the allocation one-hot, so the late held flag only picks between two
+  // decoded masks
+  assign free_onehot  = WBB_ENTRIES'(1) << o_free_index;
+  assign alloc_onehot = (cmd_alloc && i_cmd.held) ? held_mask_r : free_onehot;
+  assign alloc_line   = cmd_alloc ? i_cmd.alloc_line : i_wt.line;
+  assign alloc_part   = cmd_alloc ? i_cmd.alloc_part : i_wt.part;
 
   // Free entry and per-partition caps
   logic [ WBB_ENTRIES-1:0] free_mask;
@@ -269,7 +276,7 @@ module crl_wbb
   always_comb begin
     walk_nxt = walk_r & ~freed;
     if (cmd_alloc && i_cmd.walk) begin
-      walk_nxt[alloc_entry] = 1'b1;
+      walk_nxt = walk_nxt | alloc_onehot;
     end
   end
 
@@ -584,8 +591,12 @@ module crl_wbb
     // every cycle, taken or not, so that the late allocation does not fan out to them. Only
     // entries holding data read them.
     if (alloc_fire) begin
-      state_nxt[alloc_entry]   = (cmd_alloc && !i_cmd.alloc_data) ? WBB_RESERVED : WBB_DATA;
-      blocked_nxt[alloc_entry] = 1'b0;
+      for (int e = 0; e < WBB_ENTRIES; e++) begin
+        if (alloc_onehot[e]) begin
+          state_nxt[e]   = (cmd_alloc && !i_cmd.alloc_data) ? WBB_RESERVED : WBB_DATA;
+          blocked_nxt[e] = 1'b0;
+        end
+      end
     end
     if (o_free_any) begin
       for (int e = 0; e < WBB_ENTRIES; e++) begin
