@@ -679,9 +679,11 @@ module crl_wbb
   // The strobes follow the RAM write, one cycle after its command. A reserved entry keeps
   // old strobes until its victim arrives, which sets them all.
   always_ff @(posedge i_clk) begin
-    if (alloc_fire) begin
-      line_r[alloc_entry] <= alloc_line;
-      part_r[alloc_entry] <= alloc_part;
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      if (alloc_fire && alloc_onehot[e]) begin
+        line_r[e] <= alloc_line;
+        part_r[e] <= alloc_part;
+      end
     end
     if (ram_wr_en_r) begin
       strb_r[ram_wr_addr_r] <= strb_written;
