@@ -92,9 +92,9 @@ Design weaknesses
   downstream and upstream channels. A recorded fill waits for memory and for the return of its read
   targets, and an op refused a bank queue slot waits until that queue has room, which a stalled R
   channel can delay for as long as it lasts. No test stalls R during a walk.
-- A claim whose refused line leaves the record before the entry is held still takes the next
-  entry to free, and the walk keeps that entry idle until its next decided op or the end of the
-  command. Requests then have one entry fewer for that time. No test measures it.
+- An entry held in the cycle in which the engine stops waiting (because the refused line left the
+  record) stays idle until the walk's next decided op or the end of the command. Requests then
+  have one entry fewer for that time. No test measures it.
 - No test reproduces the starvation that the WBB claim removes, where a partition at its cap
   takes every entry it frees for its own misses while its flush waits.
   ``test_maint.test_flush_partition_at_its_wbb_cap`` completes on the RTL with and without the
