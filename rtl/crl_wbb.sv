@@ -160,7 +160,7 @@ module crl_wbb
   logic                          release_r;
   part_t                         release_part_r;
   logic       [WBB_WALK_MAX-1:0] walk_count_onehot;
-  logic                          walk_full;
+  logic                          walk_full_r;
   logic                          hold_fire;
   logic                          hold_own;
   logic       [ WBB_ENTRIES-1:0] count_freed_r;
@@ -322,11 +322,19 @@ module crl_wbb
     end
   end
 
-  assign walk_full = walk_count_onehot[WBB_WALK_MAX-1];
+  // The limit flag is registered, a cycle late, because it feeds T3. A walk write-back and a
+  // hold never come within a cycle of each other, and a late free only delays the walk.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_full_r <= 1'b0;
+    end else begin
+      walk_full_r <= walk_count_onehot[WBB_WALK_MAX-1];
+    end
+  end
 
   assign hold_own = part_r[b_entry] == claim_part_r;
   assign hold_fire = claim_r && !held_r && i_walk_wait && b_fire &&
-      (!walk_full || walk_r[b_entry]) && (hold_own || !part_almost_full[claim_part_r]);
+      (!walk_full_r || walk_r[b_entry]) && (hold_own || !part_almost_full[claim_part_r]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -380,7 +388,7 @@ module crl_wbb
   end
 
   always_comb begin
-    o_walk_wbb.room = !walk_full;
+    o_walk_wbb.room = !walk_full_r;
     o_walk_wbb.held = held_r && !held_clear_r;
     o_walk_wbb.held_entry = held_entry_r;
     o_walk_wbb.held_part = held_part_r;
