@@ -179,8 +179,7 @@ module crl_wbb
   assign alloc_entry  = (cmd_alloc && i_cmd.held) ? held_entry_r : o_free_index;
 
   // The entry state takes the allocation one-hot, so the late held flag only picks between two
-  // decoded masks
-  assign free_onehot  = WBB_ENTRIES'(1) << o_free_index;
+  // masks
   assign alloc_onehot = (cmd_alloc && i_cmd.held) ? held_mask_r : free_onehot;
   assign alloc_line   = cmd_alloc ? i_cmd.alloc_line : i_wt.line;
   assign alloc_part   = cmd_alloc ? i_cmd.alloc_part : i_wt.part;
@@ -208,7 +207,10 @@ module crl_wbb
     end
   end
 
-  assign o_free_any = |free_mask;
+  assign o_free_any  = |free_mask;
+
+  // The lowest free entry straight from the mask, for the entry state
+  assign free_onehot = free_mask & (~free_mask + 1'b1);
 
   // Per-partition counts
   // The allocation is registered as it comes, because T3 decides it too late for the adders,
@@ -879,6 +881,10 @@ module crl_wbb
   a_held_not_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       held_r && alloc_fire && !(cmd_alloc && i_cmd.held) |-> alloc_entry != held_entry_r);
+
+  a_free_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_free_any |-> free_onehot == WBB_ENTRIES'(1) << o_free_index);
 
   a_held_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
