@@ -95,6 +95,11 @@ Design weaknesses
 - An entry held in the cycle in which the engine stops waiting (because the refused line left the
   record) stays idle until the walk's next decided op or the end of the command. Requests then
   have one entry fewer for that time. No test measures it.
+- ``make synth`` on the RTL with the walk's record and WBB claim gave the WBB -94 ps over 58
+  endpoints, on the allocation path from the free mask through the T3 decision to the entry
+  state, and the maintenance engine +195 ps. The WBB path is older than the claim, whose own logic
+  takes no T3 signal, and earlier runs on the same path gave between -235 ps and +28 ps. It has
+  not been shown to meet the clock.
 - No test reproduces the starvation that the WBB claim removes, where a partition at its cap
   takes every entry it frees for its own misses while its flush waits.
   ``test_maint.test_flush_partition_at_its_wbb_cap`` completes on the RTL with and without the
