@@ -240,7 +240,6 @@ module crl_llc_slice
   tag_write_t                           tag_write;
   walk_wbb_t                            walk_wbb;
   walk_claim_t                          walk_claim;
-  logic                                 walk_wait;
 
   crl_ingress #(
       .MSHRS(MSHRS)
@@ -434,7 +433,6 @@ module crl_llc_slice
       .o_free_index  (wbb_free_index),
       .o_part_ok     (wbb_part_ok),
       .i_walk_busy   (maint_busy),
-      .i_walk_wait   (walk_wait),
       .i_walk_claim  (walk_claim),
       .o_walk_wbb    (walk_wbb),
       .o_wake        (wbb_wake),
@@ -561,8 +559,7 @@ module crl_llc_slice
       .i_mshr_status     (mshr_status),
       .i_fill_status     (fill_status),
       .i_wbb_status      (wbb_status),
-      .i_walk_held       (walk_wbb.held),
-      .o_walk_wait       (walk_wait)
+      .i_walk_held       (walk_wbb.held)
   );
 
   crl_feedback #(

@@ -49,10 +49,9 @@ module crl_maint
     input fill_status_t i_fill_status[FILL_SLOTS],
 
     // WBB entries behind the walk
-    input  wbb_status_t i_wbb_status[WBB_ENTRIES],
+    input wbb_status_t i_wbb_status[WBB_ENTRIES],
     // verilator lint_on UNUSEDSIGNAL
-    input  logic        i_walk_held,
-    output logic        o_walk_wait
+    input logic        i_walk_held
 );
 
   localparam int unsigned SET_W = $clog2(SETS);
@@ -315,7 +314,6 @@ module crl_maint
           first: first_r
       };
   assign o_maint_keep_wbb = o_busy && kind_r != MAINT_INVALIDATE;
-  assign o_walk_wait = state_r == STATE_WAIT && wbb_wait_r;
 
   // Commands from the registers
   a_start_idle :

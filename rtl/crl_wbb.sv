@@ -22,7 +22,6 @@ module crl_wbb
 
     // Entries of the maintenance walk
     input  logic        i_walk_busy,
-    input  logic        i_walk_wait,
     input  walk_claim_t i_walk_claim,
     output walk_wbb_t   o_walk_wbb,
 
@@ -151,7 +150,6 @@ module crl_wbb
   logic       [ WBB_ENTRIES-1:0] walk_r;
   logic       [ WBB_ENTRIES-1:0] walk_nxt;
   logic                          held_r;
-  logic                          held_clear_r;
   logic       [ WBB_ENTRIES-1:0] held_mask_r;
   wbb_idx_t                      held_entry_r;
   part_t                         held_part_r;
@@ -160,7 +158,7 @@ module crl_wbb
   logic                          release_r;
   part_t                         release_part_r;
   logic       [WBB_WALK_MAX-1:0] walk_count_onehot;
-  logic                          walk_full_r;
+  logic                          walk_full;
   logic                          hold_fire;
   logic                          hold_own;
   logic       [ WBB_ENTRIES-1:0] count_freed_r;
@@ -179,7 +177,8 @@ module crl_wbb
   assign alloc_entry  = (cmd_alloc && i_cmd.held) ? held_entry_r : o_free_index;
 
   // The entry state takes the allocation one-hot, so the late held flag only picks between two
-  // masks
+  // decoded masks
+  assign free_onehot  = WBB_ENTRIES'(1) << o_free_index;
   assign alloc_onehot = (cmd_alloc && i_cmd.held) ? held_mask_r : free_onehot;
   assign alloc_line   = cmd_alloc ? i_cmd.alloc_line : i_wt.line;
   assign alloc_part   = cmd_alloc ? i_cmd.alloc_part : i_wt.part;
@@ -207,10 +206,7 @@ module crl_wbb
     end
   end
 
-  assign o_free_any  = |free_mask;
-
-  // The lowest free entry straight from the mask, for the entry state
-  assign free_onehot = free_mask & (~free_mask + 1'b1);
+  assign o_free_any = |free_mask;
 
   // Per-partition counts
   // The allocation is registered as it comes, because T3 decides it too late for the adders,
@@ -219,21 +215,14 @@ module crl_wbb
   // longer.
   logic [PART_COUNT_W-1:0] part_count_nxt          [PARTS];
   logic [       PARTS-1:0] count_alloc_r;
-  logic [       PARTS-1:0] hold_inc_r;
   logic [       PARTS-1:0] part_full_r;
   logic [       PARTS-1:0] part_full_after_alloc_r;
-  logic [       PARTS-1:0] part_ge_10_r;
-  logic [       PARTS-1:0] part_ge_9_r;
   logic [       PARTS-1:0] part_full;
-  logic [       PARTS-1:0] part_almost_full;
 
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
       part_count_nxt[p] = part_count[p];
       if (count_alloc_r[p]) begin
-        part_count_nxt[p] = part_count_nxt[p] + 1'b1;
-      end
-      if (hold_inc_r[p]) begin
         part_count_nxt[p] = part_count_nxt[p] + 1'b1;
       end
       if (release_r && release_part_r == part_t'(p)) begin
@@ -253,44 +242,22 @@ module crl_wbb
         part_count[p] <= '0;
       end
       count_alloc_r <= '0;
-      hold_inc_r <= '0;
       part_full_r <= '0;
       part_full_after_alloc_r <= '0;
-      part_ge_10_r <= '0;
-      part_ge_9_r <= '0;
     end else begin
       for (int p = 0; p < PARTS; p++) begin
         part_count[p] <= part_count_nxt[p];
         part_full_r[p] <= part_count_nxt[p] >= PART_COUNT_W'(WBB_PART_MAX);
         part_full_after_alloc_r[p] <= part_count_nxt[p] >= PART_COUNT_W'(WBB_PART_MAX - 1);
-        part_ge_10_r[p] <= part_count_nxt[p] >= PART_COUNT_W'(WBB_PART_MAX - 2);
-        part_ge_9_r[p] <= part_count_nxt[p] >= PART_COUNT_W'(WBB_PART_MAX - 3);
-        count_alloc_r[p] <= alloc_fire && !(cmd_alloc && i_cmd.held) && alloc_part == part_t'(p);
-        hold_inc_r[p] <= hold_fire && !hold_own && claim_part_r == part_t'(p);
+        count_alloc_r[p] <= (alloc_fire && !(cmd_alloc && i_cmd.held) && alloc_part == part_t'(p)) ||
+            (hold_fire && !hold_own && claim_part_r == part_t'(p));
       end
     end
   end
 
-  // A partition may have an allocation and a hold not yet counted. Almost full means that both
-  // of them could still come in one cycle without passing the cap.
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
-      unique case ({
-        count_alloc_r[p], hold_inc_r[p]
-      })
-        2'b00: begin
-          part_full[p] = part_full_r[p];
-          part_almost_full[p] = part_full_after_alloc_r[p];
-        end
-        2'b11: begin
-          part_full[p] = part_ge_10_r[p];
-          part_almost_full[p] = part_ge_9_r[p];
-        end
-        default: begin
-          part_full[p] = part_full_after_alloc_r[p];
-          part_almost_full[p] = part_ge_10_r[p];
-        end
-      endcase
+      part_full[p] = count_alloc_r[p] ? part_full_after_alloc_r[p] : part_full_r[p];
     end
   end
 
@@ -303,11 +270,9 @@ module crl_wbb
   // partition is at its cap only one of that partition's own, and while the walk is at its
   // limit only one of the walk's own. The held entry counts for the claim's partition from
   // then on, so its write-back does not count again. An own entry simply keeps its count, and
-  // another partition's entry adds one, so it is only taken while a request allocation in the
-  // same cycle would still fit. The claim lives only while the engine waits for it, so no walk
-  // write-back meets a hold. Cancels never free an entry while a claim waits, because no cancel
-  // happens during a clean or flush. Use and give-back land a cycle late, because T3 decides
-  // them, and the held flag towards the walk drops at once.
+  // another partition's entry adds one, which we skip in a cycle where a request allocates for
+  // the claim's partition, because a partition count takes one increment per cycle. Cancels
+  // never free an entry while a claim waits, because no cancel happens during a clean or flush.
   always_comb begin
     walk_nxt = walk_r & ~freed;
     if (cmd_alloc && i_cmd.walk) begin
@@ -324,19 +289,12 @@ module crl_wbb
     end
   end
 
-  // The limit flag is registered, a cycle late, because it feeds T3. A walk write-back and a
-  // hold never come within a cycle of each other, and a late free only delays the walk.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      walk_full_r <= 1'b0;
-    end else begin
-      walk_full_r <= walk_count_onehot[WBB_WALK_MAX-1];
-    end
-  end
+  assign walk_full = walk_count_onehot[WBB_WALK_MAX-1];
 
   assign hold_own = part_r[b_entry] == claim_part_r;
-  assign hold_fire = claim_r && !held_r && i_walk_wait && b_fire &&
-      (!walk_full_r || walk_r[b_entry]) && (hold_own || !part_almost_full[claim_part_r]);
+  assign hold_fire = claim_r && !held_r && i_walk_busy && b_fire &&
+      (!walk_full || walk_r[b_entry]) && !(cmd_alloc && i_cmd.walk) &&
+      (hold_own || (!part_full[claim_part_r] && !(alloc_fire && alloc_part == claim_part_r)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -351,28 +309,24 @@ module crl_wbb
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      walk_r       <= '0;
-      held_r       <= 1'b0;
-      held_clear_r <= 1'b0;
-      held_mask_r  <= '0;
-      claim_r      <= 1'b0;
-      release_r    <= 1'b0;
+      walk_r    <= '0;
+      held_r    <= 1'b0;
+      held_mask_r <= '0;
+      claim_r   <= 1'b0;
+      release_r <= 1'b0;
     end else begin
-      walk_r <= walk_nxt;
-      release_r <= held_r && !held_clear_r && !(cmd_alloc && i_cmd.held) &&
-          (i_walk_claim.give_back || !i_walk_busy);
-      held_clear_r <= held_r && !held_clear_r &&
-          (i_walk_claim.give_back || !i_walk_busy || (cmd_alloc && i_cmd.held));
+      walk_r    <= walk_nxt;
+      release_r <= held_r && (i_walk_claim.give_back || !i_walk_busy);
       if (hold_fire) begin
-        held_r      <= 1'b1;
+        held_r <= 1'b1;
         held_mask_r <= WBB_ENTRIES'(1) << b_entry;
-      end else if (held_clear_r) begin
-        held_r      <= 1'b0;
+      end else if (i_walk_claim.give_back || !i_walk_busy || (cmd_alloc && i_cmd.held)) begin
+        held_r <= 1'b0;
         held_mask_r <= '0;
       end
       if (i_walk_claim.claim && i_walk_busy) begin
         claim_r <= 1'b1;
-      end else if (hold_fire || !i_walk_wait) begin
+      end else if (hold_fire || !i_walk_busy) begin
         claim_r <= 1'b0;
       end
     end
@@ -390,8 +344,8 @@ module crl_wbb
   end
 
   always_comb begin
-    o_walk_wbb.room = !walk_full_r;
-    o_walk_wbb.held = held_r && !held_clear_r;
+    o_walk_wbb.room = !walk_full;
+    o_walk_wbb.held = held_r;
     o_walk_wbb.held_entry = held_entry_r;
     o_walk_wbb.held_part = held_part_r;
   end
@@ -875,16 +829,11 @@ module crl_wbb
   // Walk entries and the claim
   a_held_only_for_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cmd_alloc && i_cmd.held |-> i_cmd.walk && held_r && !held_clear_r &&
-      state_r[held_entry_r] == WBB_FREE);
+      cmd_alloc && i_cmd.held |-> i_cmd.walk && held_r && state_r[held_entry_r] == WBB_FREE);
 
   a_held_not_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       held_r && alloc_fire && !(cmd_alloc && i_cmd.held) |-> alloc_entry != held_entry_r);
-
-  a_free_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_free_any |-> free_onehot == WBB_ENTRIES'(1) << o_free_index);
 
   a_held_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -893,7 +842,7 @@ module crl_wbb
   a_walk_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
       walk_r
-  ) + 32'(held_r && !held_clear_r) <= WBB_WALK_MAX);
+  ) + 32'(held_r) <= WBB_WALK_MAX);
 
   for (genvar p = 0; p < PARTS; p++) begin : g_part_cap
     a_part_cap :
