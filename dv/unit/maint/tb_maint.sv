@@ -77,7 +77,6 @@ module tb_maint;
   mshr_status_t                         mshr_status      [       WAYS];
   fill_status_t                         fill_status      [ FILL_SLOTS];
   logic                                 walk_held;
-  logic                                 walk_wait;
 
   crl_regs #(
       .SETS (SETS),
@@ -147,8 +146,7 @@ module tb_maint;
       .i_mshr_status     (mshr_status),
       .i_fill_status     (fill_status),
       .i_wbb_status      (wbb_status),
-      .i_walk_held       (walk_held),
-      .o_walk_wait       (walk_wait)
+      .i_walk_held       (walk_held)
   );
 
   always_comb begin
@@ -200,7 +198,6 @@ module tb_maint;
   // The walk's entries, its claim and the entry held for it
   bit [WBB_ENTRIES-1:0] w_walk;
   bit w_claim;
-  int w_claim_age;
   int w_held;
   int claims_held;
   int claims_used;
@@ -322,7 +319,6 @@ module tb_maint;
       if (entry < 0) begin
         report.wbb_wait = 1'b1;
         w_claim = 1'b1;
-        w_claim_age = 0;
         w_held = -1;
         return scope_ways;
       end
@@ -403,12 +399,6 @@ module tb_maint;
         end
       end
       if (chance(p_wbb_traffic)) void'(wbb_take());
-
-      // A claim lasts only while the engine waits for it, which it shows from two edges on
-      if (w_claim) begin
-        w_claim_age++;
-        if (w_claim_age > 2 && !walk_wait) w_claim = 1'b0;
-      end
 
       // Op into T0
       if (maint_grant) begin
