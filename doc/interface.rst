@@ -805,9 +805,9 @@ Traffic goes on during the operation.
 * A pass over a set writes back at most one dirty line. A maintenance write-back counts against
   its line's partition limit of 12 WBB entries, and the walk holds at most four WBB entries at
   once, so at least twelve stay for requests. A write-back refused an entry claims the next entry
-  to free, and requests cannot take that entry. While the line's partition holds 11 or 12 entries
-  only an entry freed by that partition can serve the claim, and while the walk holds four only
-  one of the walk's own.
+  to free, and requests cannot take that entry. While the line's partition holds 12 entries only an
+  entry freed by that partition can serve the claim, and while the walk holds four only one of
+  the walk's own.
 * Lines already in the WBB when the command starts are written to memory as usual. Invalidate never
   discards a WBB entry.
 * While a clean or flush runs, a full-line write does not cancel a write-back waiting in the WBB.
@@ -842,7 +842,7 @@ Between two visits of a set the walk waits only for these:
   return of its read targets);
 * a WBB entry after a refused write-back, until the claim is served, which takes one write-back
   drain (B response) at a time: the next one of any entry, of the line's partition while that
-  partition holds 11 or 12, or of the walk's own while it holds four;
+  partition holds 12, or of the walk's own while it holds four;
 * a bank queue slot for an op that found the queue full, until the queue has room;
 * its turn at T0, which it shares with ingress and with the invalidations after fill errors.
 

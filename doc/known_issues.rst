@@ -92,14 +92,15 @@ Design weaknesses
   downstream and upstream channels. A recorded fill waits for memory and for the return of its read
   targets, and an op refused a bank queue slot waits until that queue has room, which a stalled R
   channel can delay for as long as it lasts. No test stalls R during a walk.
-- An entry held in the cycle in which the engine stops waiting (because the refused line left the
-  record) stays idle until the walk's next decided op or the end of the command. Requests then
-  have one entry fewer for that time. No test measures it.
-- ``make synth`` on the RTL with the walk's record and WBB claim gave the WBB -94 ps over 58
-  endpoints, on the allocation path from the free mask through the T3 decision to the entry
-  state, and the maintenance engine +195 ps. The WBB path is older than the claim, whose own logic
-  takes no T3 signal, and earlier runs on the same path gave between -235 ps and +28 ps. It has
-  not been shown to meet the clock.
+- A claim whose refused line leaves the record before the entry is held still takes the next
+  entry to free, and the walk keeps that entry idle until its next decided op or the end of the
+  command. Requests then have one entry fewer for that time. No test measures it.
+- The WBB's hold logic takes T3 signals (the allocation of the same cycle, and the use and
+  give-back of the held entry), and ``make synth`` on this RTL gave the WBB -159 ps over 838
+  endpoints, ending at the held-entry mask, with the maintenance engine at +48 ps. A version that
+  took no T3 signal there (the claim living only while the engine waited, and use and give-back
+  landing a cycle late) met the WBB at -94 ps but left a whole-slice flush beside dirty misses
+  waiting past its limit in a verification test, for a reason not found, and was withdrawn.
 - No test reproduces the starvation that the WBB claim removes, where a partition at its cap
   takes every entry it frees for its own misses while its flush waits.
   ``test_maint.test_flush_partition_at_its_wbb_cap`` completes on the RTL with and without the

@@ -36,9 +36,7 @@ For example, a flush of a partition that owns 16 dirty lines of set 9 visits set
 WBB entries of the walk
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-The WBB marks the entries allocated by maintenance write-backs and lets the walk hold at most four (``WBB_WALK_MAX``), counting the entry held for it. A maintenance write-back also counts against its line's partition limit of 12 entries like any victim. When a pass is refused an entry, the op claims the next entry to free, and the WBB holds the first entry freed by a write response that keeps both limits: any entry while the line's partition holds fewer than 11 and the walk fewer than four, otherwise one freed by that partition or by the walk. Apart from write responses, only cancels free entries, and no cancel happens while a clean or flush runs, the only commands that claim. The held entry is counted for the claiming partition from that cycle, so that partition's own misses cannot fill its share again. An entry of the same partition simply keeps its count. An entry of another partition adds one, and is only taken while the partition holds at most ten, because a request of that partition may allocate in the same cycle. Requests and write-throughs never see the held entry as free, and write-throughs of error fills wait below their partition's cap like every other allocation.
-
-The claim lives only while the engine waits for it (``o_walk_wait``), so no write-back of the walk can meet a new hold, and a claim whose line left the record ends with the wait. The use and the give-back of the held entry are decided in T3, so the WBB applies them one cycle later, and drops the held flag towards the walk at once. None of the hold logic then depends on T3. The four-entry flag that T3 reads is registered as well, so it follows a write-back or a free one cycle late, which is safe because two walk write-backs are always more than a cycle apart.
+The WBB marks the entries allocated by maintenance write-backs and lets the walk hold at most four (``WBB_WALK_MAX``), counting the entry held for it. A maintenance write-back also counts against its line's partition limit of 12 entries like any victim. When a pass is refused an entry, the op claims the next entry to free, and the WBB holds the first entry freed by a write response that keeps both limits: any entry while the line's partition holds fewer than 12 and the walk fewer than four, otherwise one freed by that partition or by the walk. Apart from write responses, only cancels free entries, and no cancel happens while a clean or flush runs, the only commands that claim. The held entry is counted for the claiming partition from that cycle, so that partition's own misses cannot fill its share again. An entry of the same partition simply keeps its count. An entry of another partition adds one, so the WBB skips it in a cycle where a request allocates for the claiming partition, because a partition count takes one increment per cycle. Requests and write-throughs never see the held entry as free, and write-throughs of error fills wait below their partition's cap like every other allocation.
 
 For example, while partition 3 keeps 12 entries busy with its own evictions and software flushes it, the walk's first dirty line of partition 3 is refused by the cap and claims. The next B response of a partition 3 entry frees it into the hold, partition 3 still counts 12, and its waiting misses stay capped while the walk's next pass takes the entry.
 
@@ -110,9 +108,6 @@ Ports
    * - ``i_walk_held``
      - in
      - The WBB holds an entry for the walk
-   * - ``o_walk_wait``
-     - out
-     - The engine waits for a held entry after a refused write-back, which keeps the claim alive
    * - ``o_maint_keep_wbb``
      - out
      - A clean or flush is busy, so no overtake may cancel a WBB entry
