@@ -774,7 +774,17 @@ module crl_wbb
     if (drain_fire) begin
       launch_entry_r <= drain_entry;
     end
-    if (launch_pending_r) begin
+  end
+
+  // Downstream payload, reset so that no unknown reaches the AW and W ports while their valids
+  // are low
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_entry_r <= '0;
+      aw_line_r  <= '0;
+      w_data_r   <= '0;
+      w_strb_r   <= '0;
+    end else if (launch_pending_r) begin
       aw_entry_r <= launch_entry_r;
       aw_line_r  <= line_r[launch_entry_r];
       w_data_r   <= ram_rd_data;
