@@ -64,8 +64,8 @@ Global registers
    * - 0x004
      - VERSION
      - RO
-     - 0x0001_0001
-     - Register map version, major in bits 31:16 and minor in bits 15:0.
+     - 0x0001_0000
+     - Release of the block, major in bits 31:16 and minor in bits 15:0 (1.0).
    * - 0x008
      - BUILD
      - RO

@@ -127,7 +127,7 @@ module crl_regs
 
   // Constant registers
   localparam logic [WORD_W-1:0] ID_VALUE = 32'h4352_4c4c;
-  localparam logic [WORD_W-1:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [WORD_W-1:0] VERSION_VALUE = 32'h0001_0000;
   localparam logic [4:0] SET_BITS = 5'($clog2(SETS));
   localparam logic [6:0] MSHR_COUNT = 7'(MSHRS);
   localparam logic [WORD_W-1:0] BUILD_VALUE = {

@@ -177,7 +177,7 @@ def test_registers(model):
 
 
 def test_version_and_replay_count(model):
-    assert model.read_reg(0x004) == 0x0001_0001
+    assert model.read_reg(0x004) == 0x0001_0000
     assert model.read_reg(0x02C) == 0
     with pytest.raises(RegisterError):
         model.write_reg(0x02C, 1)
