@@ -69,7 +69,7 @@ $(ELAB_TARGETS): elab-%: rtl/crl_%.f
 	$(SYNTH_LINT) --top $(TOP) -F $<
 
 # Every testbench runs even after a failure, and the target fails if any did
-TEST_BENCHES := dv $(UNIT_BENCHES)
+TEST_BENCHES := dv dv/model $(UNIT_BENCHES)
 TEST_RUNS := $(TEST_BENCHES:%=test-%)
 
 .PHONY: $(TEST_RUNS)
