@@ -43,19 +43,25 @@ module crl_read_tracker_formal
   localparam int unsigned WAIT_W = $clog2(ISSUE_BOUND + 2);
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
 
-  // The data source looks up the head bit of the line it offers, as the response unit does
+  // The data source looks up the head bit of the line it offers, as the response unit does. It
+  // stands for one bank that is always picked, and its lookup is the line that arrives.
   logic         [0:0] lookup_head;
   logic         [0:0] bypass_lookup;
-  tracker_idx_t       lookup_index  [1];
-  axi_id_t            lookup_id     [1];
-  part_t              lookup_part   [1];
+  logic         [0:0] bank_picked;
+  logic         [0:0] arrival_lookup;
+  tracker_idx_t       lookup_index   [1];
+  axi_id_t            lookup_id      [1];
+  part_t              lookup_part    [1];
 
-  assign lookup_index[0]  = i_data_tracker;
-  assign bypass_lookup[0] = i_data_bypass;
-  assign o_data_head      = lookup_head[0];
+  assign lookup_index[0]   = i_data_tracker;
+  assign bypass_lookup[0]  = i_data_bypass;
+  assign bank_picked[0]    = 1'b1;
+  assign arrival_lookup[0] = i_data_valid;
+  assign o_data_head       = lookup_head[0];
 
   crl_read_tracker #(
       .LOOKUPS(1),
+      .BANK_LOOKUPS(1),
       .ENTRIES(ENTRIES)
   ) u_dut (
       .i_clk               (i_clk),
@@ -65,6 +71,8 @@ module crl_read_tracker_formal
       .o_free_index        (o_free_index),
       .o_part_ok           (o_part_ok),
       .i_lookup_index      (lookup_index),
+      .i_bank_picked       (bank_picked),
+      .i_arrival_lookup    (arrival_lookup),
       .o_lookup_head       (lookup_head),
       .o_lookup_id         (lookup_id),
       .o_lookup_part       (lookup_part),
