@@ -140,7 +140,8 @@ Results
 
 Slacks are from the synthesis timer (ideal clock, wires estimated by fan-out) and the layout
 estimate from the synthesis tool's model of placement and clock tree. Negative numbers are misses.
-The figures below were measured with ``make synth`` and ``make synth-small`` on the final RTL.
+The figures below were measured with one run each of ``make synth`` and ``make synth-small`` on
+the RTL of release 1.0, after its last RTL change. Neither size meets the target of 0 ps.
 
 .. list-table::
    :header-rows: 1
@@ -149,11 +150,11 @@ The figures below were measured with ``make synth`` and ``make synth-small`` on 
      - Full size (``make synth``)
      - Layout size (``make synth-small``)
    * - Cells
-     - 397,633
-     - 326,082
+     - 411,735
+     - 339,856
    * - Flops
-     - 75,548
-     - 69,919
+     - 76,653
+     - 71,056
    * - Latches
      - 0
      - 0
@@ -161,21 +162,21 @@ The figures below were measured with ``make synth`` and ``make synth-small`` on 
      - 377
      - 143
    * - Area (um2)
-     - 885,881
-     - 159,425
+     - 887,461
+     - 160,890
    * - Worst slack (ps)
-     - -141
-     - +6
+     - -109
+     - -218
    * - Total negative slack (ps)
-     - -958
-     - 0
+     - -1,461
+     - -127,702
    * - Layout estimate (ps)
-     - +11
-     - +35
+     - +15
+     - +10
 
 Worst slack and failing endpoints of each unit. A path belongs to the unit of its endpoint. The
-first two columns are from ``make synth`` on the RTL before the changes described below, and
-the others from ``make synth`` and ``make synth-small`` on the final RTL.
+first two columns are from ``make synth`` on the RTL before the timing changes described below,
+and the others from the release runs above.
 
 .. list-table::
    :header-rows: 1
@@ -190,66 +191,85 @@ the others from ``make synth`` and ``make synth-small`` on the final RTL.
    * - u_ingress
      - -61
      - 43
-     - -95
-     - 5
-     - +88
+     - +3
      - 0
+     - -3
+     - 3
    * - u_tag_pipe
      - -198
      - 56
-     - +97
+     - +89
      - 0
-     - +156
+     - +47
      - 0
    * - u_mshr_file
      - +301
      - 0
-     - +82
-     - 0
-     - +62
+     - -93
+     - 1
+     - +38
      - 0
    * - u_data_banks
      - +382
      - 0
-     - -141
+     - -109
+     - 28
+     - -109
      - 17
-     - +57
-     - 0
    * - u_wbb
      - +217
      - 0
-     - +39
-     - 0
-     - +32
-     - 0
+     - -54
+     - 7
+     - -218
+     - 761
    * - u_responses
      - -232
      - 179
-     - -24
-     - 4
+     - +25
+     - 0
      - +45
      - 0
    * - u_regs
      - -112
      - 62
-     - +171
+     - +225
      - 0
-     - +6
-     - 0
+     - -104
+     - 43
    * - top
      - +245
      - 0
-     - +26
+     - +192
      - 0
-     - +203
-     - 0
+     - -78
+     - 37
    * - ports
      - +307
      - 0
-     - +390
+     - +970
      - 0
-     - +254
+     - +898
      - 0
+
+The paths that still fail in the release runs are these:
+
+* WBB. The hold logic of the maintenance walk's WBB claim takes the allocation of the same cycle
+  from the T3 command, and the claim's held entry feeds the partition counts and the state of
+  every entry. At the layout size 761 endpoints fail, the worst at the partition count's
+  allocation flag (``count_alloc_r``), and at full size seven entry states fail from the MSHR
+  file's command register.
+* Data banks. From the MSHR file's command register through the fill slot's read line, the
+  responses' source pick and the ready back into a bank's result queue (``hold_line_r``,
+  ``hold_read_sent_r``).
+* Registers and the maintenance engine, at the layout size only. The APB write merge
+  (``merge_value_r``) and the engine's record of writes still pending at a start
+  (``write_pending_r``).
+* MSHR file, at full size only. One endpoint, the promotion flag of the MSHR permits.
+
+Before the last changes to the maintenance walk and the WBB, the same flow gave -141 ps at full
+size and +6 ps at the layout size, which is the best figure measured at that size. The spread
+between runs is described below.
 
 The units keep the late decisions away from wide logic. Counters that T3 changes store the T3
 event in a register and count it one cycle later, while the limits are compared one cycle ahead
@@ -296,20 +316,10 @@ the other logic's buffers. In one run a select of the lookups' tracker indices, 
 the index in the picked line, was timed through the line mux's select tree, so the arriving
 entry is taken from one-hot masks instead.
 
-At the layout size every unit meets the clock, with 6 ps to spare. At full size the target of
-0 ps is not met. The data banks miss on a path from the MSHR file's command register through
-the fill slot's read line, the source pick of the responses and the ready back to a bank's
-result queue, and the ingress misses from its T3 result register into the issue eligibility.
-The responses miss by 24 ps on the issue pick through the link of a new read into
-``new_head_r``. The tag pipeline and the registers pass at both sizes. Given the spread above,
-none of these margins is safe. The ready path through the source pick, the issue pick and the
-APB read mux (PADDR arrives 940 ps into the cycle), which missed in earlier runs at the layout
-size, are where the next round of work should go.
-
 Ingress and upstream ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ingress was changed after the runs above. ARREADY and AWREADY now come from registers behind
+For this release ARREADY and AWREADY now come from registers behind
 one-entry skid registers, the fields of a new entry are staged for one cycle so that the channel
 choice no longer drives the payload and age registers of every entry, the issue path starts from
 one eligible register per entry, and the arbiter finds its next requester with the wrap as the
@@ -325,23 +335,22 @@ requests per cycle).
    * - u_ingress worst slack (ps), before
      - -61 (43 failing, the issue path from the in-pipeline bits to the issue register)
      - -152 (692 failing, ARUSER through the channel choice to the age matrix row)
-   * - u_ingress worst slack (ps), after
+   * - u_ingress worst slack (ps), after the change alone
      - +67 (none failing, at the registered T3 result)
      - +15 (none failing)
    * - Worst endpoint of the ports group, before
      - ARREADY, +307 ps from ARUSER
      - AWREADY, +127 ps from ARUSER
-   * - Worst endpoint of the ports group, after
+   * - Worst endpoint of the ports group, after the change alone
      - BID, +975 ps from a register
      - WREADY, +918 ps from a register
 
-No path is left from an input port to an output port. In the ``make synth-small`` run above, a
-path from an upstream input to an upstream output could have at most 953 ps of slack (2,353 ps
-less 700 ps of input delay and 700 ps of output delay, and less still for the memory and APB
-ports), and every output endpoint but WREADY has at least 971 ps. WREADY is made from registers
-and ``i_rst_n``, whose paths are false paths in synthesis. The same holds for the ``make synth``
-run, where the worst output endpoint has 975 ps. The worst slack of the whole slice in these two
-runs was -275 ps and -184 ps, in the tag pipeline, the MSHR file and the responses.
+No path is left from an input port to an output port. A path from an upstream input to an
+upstream output could have at most 953 ps of slack (2,353 ps less 700 ps of input delay and 700 ps
+of output delay, and less still for the memory and APB ports). In the release run of
+``make synth-small`` every output endpoint has at least 898 ps (``o_s_wready``, which is made from
+registers and ``i_rst_n``, whose paths are false paths in synthesis), and in the release run of
+``make synth`` at least 970 ps (``o_s_bid``). Every other output endpoint starts at a register.
 
 Layout
 ------
