@@ -254,6 +254,42 @@ def run_baseline(test, out, source, timeout):
     return test, outcome
 
 
+def find_line(row, source):
+    target = source / Path(row["file"]).relative_to("rtl")
+    if not target.exists():
+        return None, f"{row['file']} is no longer in the RTL"
+    return locate(target.read_text().split("\n"), row)
+
+
+def record_retired(path, leaving):
+    new_table = not path.exists() or path.stat().st_size == 0
+    with path.open("a") as table_file:
+        if new_table:
+            table_file.write(RETIRED_HEADER)
+        for ident, reason in leaving:
+            table_file.write(f"{ident}\t{reason}\n")
+    print(f"{len(leaving)} rows added to {path}")
+
+
+def check_lines(rows, source, retired_path, retire):
+    """Where every row's line stands now, without building or running anything."""
+    leaving = []
+    moved = 0
+    for row in rows:
+        index, note = find_line(row, source)
+        if index is None:
+            leaving.append((row["id"], f"line gone: {note}"))
+            print(f"{row['id']}  {row['file']}  line gone  {note}")
+        elif note:
+            moved += 1
+            print(f"{row['id']}  {row['file']}  {note}")
+    print(f"{len(rows)} rows checked, {len(rows) - len(leaving)} found ({moved} moved), {len(leaving)} line gone")
+    if leaving and retire:
+        record_retired(retired_path, leaving)
+        return 0
+    return 1 if leaving else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", type=Path, default=ROOT / "dv/mutants/mutants.tsv")
@@ -267,6 +303,8 @@ def main():
     parser.add_argument("--units", nargs="+", help="run only the rows of these units")
     parser.add_argument("--retire", action="store_true",
                         help="record rows whose line is gone or that do not build in the retired table")
+    parser.add_argument("--check", action="store_true",
+                        help="only find the line of every row, and run no test")
     parser.add_argument("ids", nargs="*", help="run only these rows")
     args = parser.parse_args()
 
@@ -295,6 +333,8 @@ def main():
     if not rows:
         print(f"no mutants to run in {args.table}")
         return 1
+    if args.check:
+        return check_lines(rows, args.rtl.resolve(), args.retired, args.retire)
     out = args.out.resolve()
     out.mkdir(parents=True, exist_ok=True)
 
@@ -346,13 +386,7 @@ def main():
 
     # Rows leave the table only through the retired table, with their reason
     if leaving and args.retire:
-        new_table = not args.retired.exists() or args.retired.stat().st_size == 0
-        with args.retired.open("a") as table_file:
-            if new_table:
-                table_file.write(RETIRED_HEADER)
-            for ident, reason in leaving:
-                table_file.write(f"{ident}\t{reason}\n")
-        print(f"{len(leaving)} rows added to {args.retired}")
+        record_retired(args.retired, leaving)
     elif leaving:
         print(f"{len(leaving)} rows can no longer run ({' '.join(ident for ident, _ in leaving)}); "
               f"rerun with --retire to record them")
