@@ -106,7 +106,7 @@ Two cases need care. A request accepted in the cycle right after the older one a
 Issue
 ~~~~~
 
-A weighted round-robin arbiter picks one partition among those with an eligible entry, and that partition's oldest eligible entry issues. A partition keeps the grant for as many consecutive issues as its weight (``weight`` in the configuration, where 0 counts as 1), as long as it stays eligible. After that, or as soon as it has nothing eligible, the grant moves to the next eligible partition in index order. With weights 3, 1, 0 and 2 on partitions 0 to 3, all busy, the issue pattern is 0, 0, 0, 1, 2, 3, 3 and then repeats.
+A weighted round-robin arbiter picks one partition among those with an eligible entry, and that partition's oldest eligible entry issues. A partition keeps the grant for as many consecutive issues as its weight (``weight`` in the configuration, where 0 counts as 1), as long as it stays eligible. After that, or as soon as it has nothing eligible, the grant moves to the next eligible partition in index order. With weights 3, 1, 0 and 2 on partitions 0 to 3, all busy, the issue pattern is 0, 0, 0, 1, 2, 3, 3 and then repeats. After reset the turn starts at partition 0, so with all four busy from the first issue the pattern begins with partition 0.
 
 An entry is issued only in a cycle where ``i_grant`` is high. The chosen fields go into the issue register, so ``o_issue_valid`` and ``o_issue_op`` are valid for exactly one cycle, the cycle after the grant. The arbiter only advances when an entry is actually issued.
 

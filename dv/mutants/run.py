@@ -17,7 +17,7 @@ ROOT = Path(__file__).resolve().parents[2]
 # Unit testbenches: the variable that names their build folder, and their build target
 UNIT_BENCH_DEFAULT = ("BUILD_DIR", "build")
 UNIT_BENCHES = {
-    "ingress": ("BUILD", "{build}/Vcrl_ingress_tb"),
+    "ingress": ("BUILD", "build"),
     "maint": ("BUILD", "build"),
 }
 
