@@ -9,6 +9,7 @@ module tb_predictor;
   localparam int INIT_CYCLES = 2048;
   localparam int VISIBLE_AFTER = 3;
   localparam int REPORT_LIMIT = 10;
+  localparam int CYCLE_LIMIT = 2_000_000;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -115,6 +116,13 @@ module tb_predictor;
     repeat (cycles) begin
       @(negedge clk);
       cycle++;
+
+      // A directed queue drains only while the DUT trains and looks up, so a stuck DUT would
+      // otherwise hold the run forever.
+      if (cycle > CYCLE_LIMIT) begin
+        $display("error at cycle %0d: the tests did not end within %0d cycles", cycle, CYCLE_LIMIT);
+        $fatal(1, "cycle watchdog");
+      end
 
       if (m_check) begin
         check(lookup_distant === m_expect_distant, $sformatf(
