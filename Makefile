@@ -91,7 +91,7 @@ formal:
 # One-line RTL faults from dv/mutants/mutants.tsv, each run on its own copy of the RTL. CI runs
 # the rows of the units listed here, and a unit joins the list once its own tests pass.
 MUTANT_JOBS ?= 8
-MUTANT_UNITS := ingress mshr tag_pipe banks wbb responses regs feedback maint
+MUTANT_UNITS := ingress mshr tag_pipe banks wbb responses regs feedback maint predictor
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --out $(BUILD_DIR)/mutants
