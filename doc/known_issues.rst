@@ -53,10 +53,10 @@ Features not complete
 Verification gaps
 -----------------
 
-- Mutants (``make mutants``): 30 live rows, of which m02 is waived and m23 and m27 are proved
-  equivalent. m02 sets a register whose reset value cannot reach an output, and eqy cannot prove a
-  difference that holds only in the first cycle after reset. The Verification document, under
-  Mutants, has the results.
+- Mutants (``make mutants``): 40 live rows, all killed except m23 and m27, which are proved
+  equivalent, and none waived. The table has been run with ``make mutants`` on four jobs since the
+  ingress split, but not yet in ``.ci/run``. The Verification document, under Mutants, has the
+  results.
 - The formal proofs (``make formal``) cover the MSHR file and the read tracker alone, at 4 MSHRs,
   4 ways and 4 tracker entries. The MSHR file proofs rest on invariants of the unit's own state,
   and the AR queue, the MSHR permits and the tag pipeline around the unit have none. The

@@ -4,9 +4,9 @@ Verification
 Mutants
 -------
 
-A mutant is one RTL line changed on purpose, to check that our tests notice. We keep 30 of them
-in ``dv/mutants/mutants.tsv``, half in control logic and half in the data path, spread over the
-units. Each row gives the file and line, the unit, the class, the operator, the old and the new
+A mutant is one RTL line changed on purpose, to check that our tests notice. We keep at least 30
+live ones in ``dv/mutants/mutants.tsv``, half in control logic and half in the data path, spread
+over the units. Each row gives the file and line, the unit, the class, the operator, the old and the new
 text of the line, and the test that should catch the fault. A mutant is only ever applied to a
 copy of ``rtl/`` under ``build/mutants``, never to the RTL itself.
 
@@ -88,6 +88,9 @@ stands on more than one line, the row is ``line gone``. A row that is line gone 
 leaves the table through ``dv/mutants/retired.tsv``, which holds its id and the reason.
 ``run.py --retire`` appends those rows there, and the row itself stays in ``mutants.tsv`` as it
 was drawn. After a retirement, ``draw.sh`` adds rows with the same script to keep 30 live rows.
+``run.py --check`` only looks for the line of every live row and runs no test, which is the quick
+way to see what a change to the RTL did to the table, and ``run.py --check --retire`` records the
+rows whose line is gone.
 
 A mutant is killed when its test fails on a check, an assertion or the cycle watchdog of the
 testbench. For the top-level tests a check is a ``CheckError`` of the scoreboard, a failed Python
@@ -123,13 +126,13 @@ reason it cannot be killed or proved, and at most two rows may be waived.
 The runner writes ``build/mutants/results.tsv`` with one row per mutant and prints a line such as
 ``27 killed, 3 survived (2 proved equivalent, 1 waived), 0 not built``. It fails when a row ends neither killed nor
 waived, when a named test fails on the unchanged RTL, when a row is line gone or not built and not
-yet retired, or when more than two rows are waived. ``dv/mutants/run.py m03 m17`` runs only the
+yet retired, or when more than two rows are waived. ``dv/mutants/run.py m17 m40`` runs only the
 rows named.
 
 ``make ci`` runs ``make mutants-ci``, which is the same run restricted to the units listed in
 ``MUTANT_UNITS`` in the top makefile. A unit joins that list in the change where its own tests
-first pass. All nine units with rows (ingress, MSHR file, tag pipeline, banks, WBB, responses,
-registers, feedback and the maintenance engine) are listed. In the CI run (``.ci/run`` on a clean
+first pass. All ten units with rows (ingress, MSHR file, tag pipeline, banks, WBB, responses,
+registers, feedback, the maintenance engine and the predictor) are listed. In the CI run (``.ci/run`` on a clean
 clone, eight jobs) the table took about 7 minutes, most of it in the top-level rows.
 
 Results
@@ -139,12 +142,29 @@ The first 30 rows were drawn and committed, then run with ``make mutants``. When
 was split into stage modules, the read tracker's hand-over was rewritten and the global register
 range grew, the lines of m04, m06, m09, m12, m15 and m28 left the RTL, and those rows are retired
 with their reasons in ``dv/mutants/retired.tsv``. m33, drawn later, does not build and is retired
-too. Seven rows (m31 to m37) were drawn afterwards to keep 30 live rows. Where the test named at
-the draw never reaches the changed line, the row names the test that does and that kills it: m11
-(``test_review.test_dr4_victim_with_bank_contention``), m29 (``test_errors.test_fill_errors``), m31
-(``test_maint.test_mr2_slice_flush_beside_hits``, through the assertion that a maintenance op sent
-alone keeps the grant until it enters T0) and m34 (``test_perf.test_hit_throughput``, which sees
-the acceptance rate halve).
+too. Seven rows (m31 to m37) were drawn afterwards to keep 30 live rows. When every statistics
+counter got its own incrementer, the line of m10 left ``crl_regs.sv``.
+
+The ingress was then split into acceptance, table, wait and issue units. The text of m02 now stands
+in ``crl_ingress_wait.sv``, that of m03 in ``crl_ingress_issue.sv`` and that of m22 in
+``crl_ingress_table.sv``, so it is gone from ``crl_ingress.sv``, the file these rows name. The AW
+line compare of m19 moved to ``crl_ingress_table.sv`` and now also selects the parked AW line, so
+its text is in no file. The WBB line of m29 was realigned when the entry state came to be written
+from a one-hot allocation mask. These five rows were found with ``run.py --check`` and retired with
+``--retire``. With 24 live rows left, ``draw.sh 16`` added m38 to m53. It draws across all units
+from the same seeded order, and this count brought rows into the changed units: the ingress table
+(m45), the WBB (m46), the maintenance engine (m51 to m53), the tag pipeline's maintenance stage
+(m41) and the read tracker (m48). The WBB's held flag for the walk then went back to the held
+register alone, which took the line of m49 away, so m49 was retired and ``draw.sh 1`` added m54 in
+the read tracker. m02 was the only waived row, and its waiver went with it.
+
+Where the test named at the draw never reaches the changed line, the row names the test that does
+and that kills it: m11 (``test_review.test_dr4_victim_with_bank_contention``), m29
+(``test_errors.test_fill_errors``), m31 (``test_maint.test_mr2_slice_flush_beside_hits``, through
+the assertion that a maintenance op sent alone keeps the grant until it enters T0), m34
+(``test_perf.test_hit_throughput``, which sees the acceptance rate halve) and m40
+(``test_walk.test_wk3_partition_flush_with_error_fill``). m40 sets the way of an internal
+invalidate to 0, which only an error fill makes, and the serial random test has none.
 
 .. list-table::
    :header-rows: 1
@@ -153,18 +173,21 @@ the acceptance rate halve).
    * - Result
      - Rows
    * - killed
-     - 27: m01, m03, m05, m07, m08, m10, m11, m13, m14, m16 to m22, m24 to m26, m29 to m32, m34 to
-       m37
+     - 38: m01, m05, m07, m08, m11, m13, m14, m16 to m18, m20, m21, m24 to m26, m30 to m32, m34 to
+       m48, m50 to m54
    * - survived, proved equivalent
      - 2: m23, m27
    * - survived, waived
-     - 1: m02
+     - none
    * - retired
-     - 7: m04, m06, m09, m12, m15, m28 (line gone), m33 (not built)
+     - 14: m02 to m04, m06, m09, m10, m12, m15, m19, m22, m28, m29, m49 (line gone), m33 (not built)
    * - undecided, timed out
      - none
 
-The figures are from ``make mutants-ci`` in the CI run, which covers every live row.
+The figures are from ``make mutants MUTANT_JOBS=4`` on the merged RTL, which covers the 40 live
+rows and closed with ``38 killed, 2 survived (2 proved equivalent, 0 waived), 0 not built``. It
+took about 15 minutes on the shared machine. ``make mutants-ci`` was not run separately, and with
+every unit that has rows in ``MUTANT_UNITS`` it runs the same rows.
 
 m14 mixes up the bank's contest between a fill write and the queue head, so a lone head or a lone
 fill waits every other cycle. No data goes wrong, and the ``issue_rate`` test of the bank testbench
@@ -172,15 +195,14 @@ kills it by checking that a bank starts a read, and writes a fill, in every cycl
 widen an address slice that is then cut back to the same four bits of a ``core_t``, and eqy proves
 both copies of ``crl_regs`` equal.
 
-m02 sets the freed-MSHR register of the ingress to all ones in reset. It cannot be killed,
-because the register is read only by the waits of valid table entries and by the MSHR wake, which
-drops freed counts while no entry waits, and in the first cycle after reset there is no valid
-entry and no waiter, so the reset value never reaches an output. eqy cannot prove this, because
-the two designs differ in a register's reset value and agree only from the second cycle. We also
-built a miter of both copies started from their reset state and ran ABC's ``dprove`` on it, which
-fails in the first frame on outputs driven by registers without reset. Those hold different values
-in the two copies while their valid bits are low, and the miter does not qualify them, so that is
-no proof either. The row is waived with that reason.
+Two of the new rows needed more from their testbench. m50 starts the partition arbiter with
+partition 1 holding the turn after reset. The grant only differs when several partitions are
+eligible in the first issue after reset, which the random ingress testbench never arranges, and
+it survived. The ingress ``test`` target now also runs a directed arbiter testbench that checks
+the weighted example of the ingress document from reset, and it kills m50 on the first grant. m43
+inverts the predictor's init done flag, so no directed update is ever taken and the predictor
+testbench waited forever, which would have ended only at the runner's wall-clock limit. The testbench now
+stops with an error after two million cycles, and m43 is killed by that cycle watchdog.
 
 Formal
 ------

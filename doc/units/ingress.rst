@@ -165,4 +165,6 @@ The modules carry concurrent assertions for the invariants that the rest of the 
 Unit testbench
 ~~~~~~~~~~~~~~
 
-``dv/unit/ingress`` holds a short random testbench that runs under Verilator with assertions on (``make -C dv/unit/ingress test``). It drives AR, AW and W with random backpressure over six lines and four partitions, with some error bursts, for a quarter of the run at a light load and then at a heavy one, and models the tag pipeline as a four-cycle delay that replays 40% of its ops with random wait kinds while the wake vectors fire at random. It follows every handshake to the cycle its request enters the table, and checks that at most one request per channel is held at the port, that a channel with a parked request is not ready, and that requests both passed the skid registers by and waited in them during the run. It checks the tracker allocation against the AR, the issued fields against the accepted requests, the write data seen at T3, B order and responses, that no two ops of one line are in the pipeline together, that the ops of a line finish in the order they entered the table, and that an entry asleep on an index event issues only after that event. At the end every request must have finished and the table must be empty. The issue share under the partition weights and the capacity wake order are not checked by this testbench.
+``dv/unit/ingress`` holds a short random testbench that runs under Verilator with assertions on (``make -C dv/unit/ingress test``). It drives AR, AW and W with random backpressure over six lines and four partitions, with some error bursts, for a quarter of the run at a light load and then at a heavy one, and models the tag pipeline as a four-cycle delay that replays 40% of its ops with random wait kinds while the wake vectors fire at random. It follows every handshake to the cycle its request enters the table, and checks that at most one request per channel is held at the port, that a channel with a parked request is not ready, and that requests both passed the skid registers by and waited in them during the run. It checks the tracker allocation against the AR, the issued fields against the accepted requests, the write data seen at T3, B order and responses, that no two ops of one line are in the pipeline together, that the ops of a line finish in the order they entered the table, and that an entry asleep on an index event issues only after that event. At the end every request must have finished and the table must be empty. The capacity wake order is not checked by this testbench.
+
+The same ``test`` target also runs a directed testbench of the partition arbiter alone (``tb_wrr_arbiter.sv``). It first checks the example of weights 3, 1, 0 and 2 above from reset, four rounds of the pattern, and then compares every grant of 20,000 cycles of random requests, issues, weights and resets with a model of the rule in the Issue section. The issue share inside the full ingress is still not checked.

@@ -108,7 +108,7 @@ The module checks that training never arrives before the walk has ended, that th
 Unit test
 ~~~~~~~~~
 
-The testbench in ``dv/unit/predictor`` runs the unit in Verilator against its own model of the 16,384 counters, which applies every update three cycles after its request. Run ``make test`` there. Each test ends with a sweep that looks up every counter through the port and compares both RAM copies with the model. The RAM contents start random, and unknown RAM data is random too, so a lookup that used the RAM data of a colliding write would fail.
+The testbench in ``dv/unit/predictor`` runs the unit in Verilator against its own model of the 16,384 counters, which applies every update three cycles after its request. Run ``make test`` there. Each test ends with a sweep that looks up every counter through the port and compares both RAM copies with the model. The RAM contents start random, and unknown RAM data is random too, so a lookup that used the RAM data of a colliding write would fail. A run that passes two million cycles stops with an error, because a DUT that never ends its walk or never takes an update would otherwise hold a directed test forever.
 
 .. list-table::
    :header-rows: 1
