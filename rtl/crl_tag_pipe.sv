@@ -118,6 +118,7 @@ module crl_tag_pipe
   logic                         maint_wait_r;
   logic                         maint_blocked;
   logic                         maint_alone_r;
+  logic                         maint_alone;
   logic                         maint_bank_space;
   logic                         pipe_empty;
   issue_op_t                    t0_op;
@@ -269,12 +270,11 @@ module crl_tag_pipe
   // read, keeps the T0 slot behind it empty. A waiting internal or maintenance op holds the
   // grant low for one cycle, so it gets the slot after next, and a maintenance op takes turns
   // with ingress.
-  assign o_grant = init_done && !inval_wait_r && !maint_wait_r && !t3_may_write_tag &&
-      !maint_alone_r;
+  assign o_grant = init_done && !inval_wait_r && !maint_wait_r && !t3_may_write_tag && !maint_alone;
 
   // Internal and maintenance ops take any T0 slot that ingress left empty and no tag write
   // occupies
-  assign t0_internal = i_inval_valid && init_done && !i_issue_valid && !t4_tag_we && !maint_alone_r;
+  assign t0_internal = i_inval_valid && init_done && !i_issue_valid && !t4_tag_we && !maint_alone;
   assign maint_bank_space = i_bank_space[bank_of(i_maint_op.set)];
   assign t0_maint = i_maint_valid && init_done && !i_issue_valid && !t4_tag_we &&
       (maint_alone_r ? pipe_empty && maint_bank_space : !i_inval_valid);
@@ -297,6 +297,11 @@ module crl_tag_pipe
   // bank has room, because a steady stream of ops to a busy set would otherwise replay it on
   // every visit. Nothing else then reaches the bank queue before the op's T3.
   assign pipe_empty = !t1_valid_r && !t2_valid_r && !t3_valid && !t4_tag_we && !t4_state_we;
+
+  // The engine may withdraw a replayed op to wait for a fill or a WBB entry, and ingress must
+  // keep going meanwhile, because that wait can depend on requests behind the grant. The alone
+  // mode therefore only holds the grant while the engine offers its op.
+  assign maint_alone = maint_alone_r && i_maint_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -644,8 +649,8 @@ module crl_tag_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       maint_alone_r && !t0_maint |=> maint_alone_r);
 
-  a_alone_with_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_alone_r |-> i_maint_valid);
+  a_alone_holds_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_alone |-> !o_grant);
 
   a_alone_maint_not_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
