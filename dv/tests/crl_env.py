@@ -578,7 +578,9 @@ class Env:
 
     # Start-up
     async def start(self, reset_cycles=8, wait_init=True, before_release=None):
-        cocotb.start_soon(Clock(self.clock, PERIOD_NS, unit="ns").start())
+        # The clock starts low, so that reset is already low at the first rising edge and no
+        # assertion samples the random state that the slice has before its first reset
+        cocotb.start_soon(Clock(self.clock, PERIOD_NS, unit="ns").start(start_high=False))
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._responses())
         cocotb.start_soon(self._write_responses())
