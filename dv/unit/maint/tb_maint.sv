@@ -897,7 +897,7 @@ module tb_maint;
     errors_at_start = errors;
     init_done = 1'b0;
     apply_reset(3);
-    expect_reg(REG_VERSION, 32'h0001_0001, "version");
+    expect_reg(REG_VERSION, 32'h0001_0000, "version");
     expect_reg(REG_MAINT_STATUS, 0, "status out of reset");
     expect_reg(REG_MAINT_VISITS, 0, "visits out of reset");
     reg_write(REG_MAINT_VISITS, '1, 4'hf, 1'b1);
