@@ -90,7 +90,7 @@ test:
 	echo "testbenches: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-# Random soak, SEEDS seeds on every build (make test runs two seeds a build)
+# Random soak, SEEDS seeds on every build (make test runs four seeds a build)
 SEEDS ?= 10
 
 soak:

@@ -1006,7 +1006,7 @@ Verilator, so the coverage target sees the same bins.
 Seeds and cases
 ~~~~~~~~~~~~~~~
 
-``make test`` runs seeds 1 and 2 on each of the default, lean and small builds. ``make soak
+``make test`` runs seeds 1 to 4 on each of the default, lean and small builds. ``make soak
 SEEDS=N`` runs N further seeds on each build, from seed 1001, and fails in the same way. A case
 file ``dv/tests/cases/soak-BUILD-NAME.txt`` holds the seed and the knobs of a run that found a
 fault, one ``name value`` pair a line (the knobs are listed in ``KNOBS`` of the test), and
@@ -1029,9 +1029,17 @@ already sent entry of its line. It is fixed, both runs are kept as cases that ``
 and ``test_maint.test_read_behind_eviction_of_cleaned_line`` reproduces it directly. An
 earlier form of the soak met the same assertion on the default build at seed 1. A batch of 30
 runs took 7.5 to 9.5 minutes with three jobs on a shared machine, and the soak part of ``make
-test`` (six seeds and two cases) took one to two minutes with three jobs. The six CI seeds also
-pass under Verilator and fill every bin there, which was checked with the testbench summary. A whole
+test`` (then six seeds and two cases) took one to two minutes with three jobs. The six CI seeds of
+that time also passed under Verilator and fill every bin there, which was checked with the testbench summary. A whole
 ``make coverage`` run with the soak has not been made.
+
+Seeds 3 and 4 joined the CI seeds when a merge of other changes left seeds 1 and 2 without a
+whole-slice invalidate meeting requests. Seed 3 on the small build then found a hang: a maintenance
+op that had replayed alone was withdrawn by the engine to wait for a fill or a WBB entry, and the
+tag pipeline kept the ingress grant low for an op that was no longer offered. The alone mode now
+holds the grant only while the engine offers its op, the run is kept as the case
+``soak-small-alone-wait.txt``, and seeds 1 to 4 pass on every build with every bin of the soak's
+cover points hit (``make soak SEEDS=4 SOAK_FIRST_SEED=1``).
 
 We checked that the soak can fail by running it on copies of the RTL with three rows of the
 mutant table. m11 fails the downstream check (a read of a line while its write-back is in flight),

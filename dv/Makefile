@@ -71,7 +71,7 @@ VL_RUNS := $(foreach b,$(BUILDS),$(foreach r,$(call BUILD_RUNS,$(b)),$(BUILD)/tb
 # Random soak, one run per build and seed, and one per directed case in dv/tests/cases. CI runs
 # SOAK_CI_SEEDS on every build, and make soak runs SEEDS more seeds from SOAK_FIRST_SEED.
 SOAK_BUILDS ?= $(BUILDS)
-SOAK_CI_SEEDS ?= 1 2
+SOAK_CI_SEEDS ?= 1 2 3 4
 SEEDS ?= 10
 SOAK_FIRST_SEED ?= 1001
 SOAK_SEEDS := $(shell seq $(SOAK_FIRST_SEED) $$(($(SOAK_FIRST_SEED) + $(SEEDS) - 1)))
