@@ -1106,8 +1106,13 @@ async def mr1_round(env, scope, set_index, visit_wait):
     env.mem.aw.pause = False
     await wait_done(env, run, walk_limit(env, 2))
     await env.quiesce()
+    await check_cleaned_then_evicted(env, run, line, writes, cleaned + evicted)
+
+
+async def check_cleaned_then_evicted(env, run, line, writes, expected):
+    """Memory saw the cleaned line and then the evicted one, and equals the model's image."""
     history = [data for _, written, data, _ in env.mem.write_log[writes:] if written == line]
-    if history != cleaned + evicted:
+    if history != expected:
         env.fail(f"{run.name}: memory saw {len(history)} writes of {line:#x}, expected the cleaned line "
                  f"and then the evicted one with the partial write")
     for address in sorted(set(env.mem.lines) | set(env.model.memory)):
@@ -1180,15 +1185,7 @@ async def read_behind_eviction_round(env, set_index, gap):
     env.mem.write_latency = 6
     await wait_done(env, run, walk_limit(env, 2))
     await env.quiesce()
-    history = [data for _, written, data, _ in env.mem.write_log[writes:] if written == line]
-    if history != cleaned + evicted:
-        env.fail(f"{run.name}: memory saw {len(history)} writes of {line:#x}, expected the cleaned line "
-                 f"and then the evicted one with the partial write")
-    for address in sorted(set(env.mem.lines) | set(env.model.memory)):
-        if env.mem.data(address) != env.model.memory.get(address, bytes(LINE_BYTES)):
-            env.fail(f"{run.name}: memory of {address:#x} differs from the model")
-    env.sb.use_model = True
-    await reg_write(env, PART_CONFIG + PART_STRIDE * 2, 0xFFFF)
+    await check_cleaned_then_evicted(env, run, line, writes, cleaned + evicted)
 
 
 @cocotb.test(timeout_time=1000, timeout_unit="ms")
