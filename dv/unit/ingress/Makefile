@@ -17,10 +17,13 @@ test: build
 build: $(BUILD)/Vcrl_ingress_tb $(BUILD)/arbiter/Vtb_wrr_arbiter
 
 $(BUILD)/Vcrl_ingress_tb: $(RTL) crl_ingress_tb.sv
+	mkdir -p $(BUILD)
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module crl_ingress_tb -Mdir $(BUILD) $(RTL) crl_ingress_tb.sv
 
+# The two models may build at once under make -j, so each makes its own folder first
 $(BUILD)/arbiter/Vtb_wrr_arbiter: $(RTL_DIR)/crl_wrr_arbiter.sv tb_wrr_arbiter.sv
+	mkdir -p $(BUILD)/arbiter
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_wrr_arbiter -Mdir $(BUILD)/arbiter $(RTL_DIR)/crl_wrr_arbiter.sv tb_wrr_arbiter.sv
 
