@@ -27,25 +27,29 @@ Missed targets
        the R input register and the reuse leave about four cycles above the latency. Two rounds of
        changes took the rate from 0.439 to 0.455.
    * - Setup timing at 425 MHz, slow corner
-     - worst slack -232 ps at full size on the final RTL (total -28,637 ps, layout estimate
-       +18 ps), and -168 ps in the best run on nearly the same RTL, ``make synth``; -275 ps at the
-       layout size, ``make synth-small``
-     - The victim choice moved from T3 to T2 and three rounds of RTL fixes in the other units took
-       the full-size worst slack from -423 ps to -168 ps and the failing endpoints from thousands
-       to about a hundred. The remaining paths are the responses (bank read data through the bypass
-       decision), the tag pipeline (the fan-out of the join-partition setting into T2) and a few
-       register-file counters. The ingress has no failing endpoint since its later change (+67 ps
-       in ``make synth`` and +15 ps in ``make synth-small``, see the Synthesis document). Their worst figures move by up to 200 ps from one run to the next on the same
-       RTL. The Synthesis document has the figures per unit.
+     - Release RTL: worst slack -232 ps at full size (total -23,179 ps, layout estimate +12 ps),
+       ``make synth``, and -143 ps at the layout size (total -38,108 ps), ``make synth-small``.
+       Best runs: -109 ps at full size on the RTL one change earlier, and +6 ps at the layout size
+       before the last maintenance and WBB changes.
+     - Three rounds of restructuring (victim choice in T2, then the responses, the tag pipeline's
+       configuration paths, the register counters and the ingress) took the full-size worst slack
+       from -423 ps to about -110 ps, but the WBB claim of the bounded walk added failing paths in
+       the WBB (793 endpoints at the layout size), and unchanged units move by up to 200 ps from
+       one run to the next. The paths that remain are in the WBB's claim and hold logic, the
+       ingress issue choice, the tag array's init-done fan-out, the MSHR permits, the bank result
+       queue's ready, the APB write merge and the engine's way record. The Synthesis document has
+       the figures per unit.
    * - Layout at the layout size (``make pnr``)
-     - 4,247 router DRC violations left in the second run and 5,664 in the first. After global routing the first run met setup (+62 ps at WC) and hold
-       (+0.05 ps at BC). There is no timing after detailed routing, because extraction refuses a
-       layout with shorts. ``make pnr``
+     - Three runs, none closed. On the release RTL but one change (the alone-mode grant): after
+       global routing setup +1.1 ps at WC and hold -7.45 ps at BC, then 3,953 router faults left
+       after four rounds and unrouted nets, 20 minutes on four threads. Earlier RTL: 5,664 and
+       4,247 router faults, setup +62 ps and +3 ps, hold +0.05 ps and -3.6 ps. ``make pnr``
      - The faults cluster at the M4 pin edges of the ``fakeregfile`` macros beside supply wires,
        and where global routing already overflowed. The ports are timed against the ideal clock
        while the registers see 342 to 892 ps of clock tree latency, so hold repair puts 55,000 to
-       89,000 buffers on the input paths, which crowd the routing. The Synthesis document, under
-       Layout, has both runs.
+       89,000 buffers on the input paths, which crowd the routing. Neither timing the ports from the
+       clock tree latency nor keeping supply stripes off the macro pin edges has been tried. The
+       Synthesis document, under Layout, has the runs.
 
 Features not complete
 ---------------------
@@ -57,9 +61,25 @@ Features not complete
    * - feature
      - state
    * - Layout (``make pnr``)
-     - Placed and routed, but not free of router faults, so there is no timing after routing. The
-       routed netlist is proved equal to the RTL (``make equivalence``) and passes the gate-level
-       traffic test (``make gate``).
+     - Placed and globally routed, but the detailed router leaves thousands of faults and unrouted
+       nets, so there is no timing after routing and no routed netlist of the release RTL. The
+       equivalence check (``make equivalence``) and the gate-level run of a routed netlist
+       (``make gate``) passed on the routed netlist of an earlier RTL, before the bounded walk,
+       the registered readies and the timing changes. The gate-level run of the release RTL's
+       synthesized netlist (``make gate-synth``) passes.
+
+Open check failure
+------------------
+
+- ``make soak SEEDS=10`` on the release RTL passed 29 of 30 runs. Seed 1008 on the small build
+  fails the soak's check that every full-line write to memory carries a value its line held at
+  some time: a write-back of line 0x14aea80 at cycle 14256 carries a value outside the soak
+  model's history of that line, while invalidates of a partition race full, partial and stash
+  writes to the line. The closing flush's image matches the model, and no read returned wrong
+  data. The cause has not been found, so it is not known whether the fault is in the RTL (a
+  transient wrong write-back) or in the soak's model of a partition invalidate racing a stash
+  write. The run is kept as the case ``soak-small-writeback-history.txt`` and both runs are
+  listed in ``dv/tests/known_failures.txt``.
 
 Verification gaps
 -----------------
@@ -108,6 +128,13 @@ Verification gaps
   the writes to one line. The specification gives no bound from a fill to its R beats, so the
   soak's bound of 256 cycles with RREADY high is its own. With mutant m31, which breaks the tag
   pipeline's path for maintenance ops, only RTL assertions fail the soak and its own checks pass.
+- ``test_reset`` does not run on the small build. Its first-access test after the init walk allows
+  656 cycles for the walk, but with the predictor the small build's walk takes 2,048 cycles, so it
+  fails there.
+- Started from unknown values instead of the random two-state start of ``make test``, the RTL
+  trips seven immediate and deferred assertions (in ``crl_wbb``, ``crl_tag_choice`` and
+  ``crl_tag_outcome``) at time 0, before reset is first applied, because they read unknown inputs.
+  Gate-level runs have no assertions and are not affected.
 - The protocol models leave out error fills, maintenance, partitions beyond a requester with no
   allocatable way, replacement, and more than one set or bank.
 
@@ -134,11 +161,11 @@ Design weaknesses
 - The bound on a whole-slice walk is 2 + 3R decided visits per set, not 1 + 2R, because a recorded
   line of another partition can turn dirty between a refused pass and the next one, and the held
   entry serves only its own partition. The figure comes from reasoning, and no test reaches it.
-- The B response fields (``o_s_bid``, ``o_s_bresp``) and the downstream AW and W payloads
-  (``o_m_awid``, ``o_m_awaddr``, ``o_m_wdata``, ``o_m_wstrb``) come from registers that no reset
-  clears, so they are unknown after reset until their first transfer, while their valid is low.
-  ``test_gate.test_gate_every_output_known`` fails on it in the RTL started from unknown values and
-  in both gate-level runs (``make gate``, ``make gate-synth``).
+- On every write response the WBB unblocks every later entry of the response's line, not only the
+  next one, so three entries of one line could put two writes of it in flight. By reasoning the
+  rules that keep an entry while a clean or flush runs and that let a full-line write overtake only
+  an unsent entry hold a line to two entries, so this cannot happen, but no assertion checks the
+  bound of two.
 - The maintenance engine keeps one op in flight, so a walk takes at least five cycles a set, about
   10,000 cycles for the whole slice at full size.
 - At the 256-set size, Verilator ``-Wall`` warns of unused upper bits of the bank RAM address in
