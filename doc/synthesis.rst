@@ -150,8 +150,8 @@ the RTL of release 1.0, after its last RTL change. Neither size meets the target
      - Full size (``make synth``)
      - Layout size (``make synth-small``)
    * - Cells
-     - 411,735
-     - 339,856
+     - 412,427
+     - 340,495
    * - Flops
      - 76,653
      - 71,056
@@ -162,17 +162,17 @@ the RTL of release 1.0, after its last RTL change. Neither size meets the target
      - 377
      - 143
    * - Area (um2)
-     - 887,461
-     - 160,890
+     - 887,394
+     - 160,969
    * - Worst slack (ps)
-     - -109
-     - -218
+     - -232
+     - -143
    * - Total negative slack (ps)
-     - -1,461
-     - -127,702
+     - -23,179
+     - -38,108
    * - Layout estimate (ps)
-     - +15
-     - +10
+     - +12
+     - +42
 
 Worst slack and failing endpoints of each unit. A path belongs to the unit of its endpoint. The
 first two columns are from ``make synth`` on the RTL before the timing changes described below,
@@ -191,85 +191,89 @@ and the others from the release runs above.
    * - u_ingress
      - -61
      - 43
-     - +3
+     - -232
+     - 98
+     - +196
      - 0
-     - -3
-     - 3
    * - u_tag_pipe
      - -198
      - 56
-     - +89
-     - 0
-     - +47
+     - -92
+     - 85
+     - +121
      - 0
    * - u_mshr_file
      - +301
      - 0
-     - -93
-     - 1
-     - +38
+     - -35
+     - 12
+     - +79
      - 0
    * - u_data_banks
      - +382
      - 0
-     - -109
-     - 28
-     - -109
-     - 17
+     - -58
+     - 8
+     - +152
+     - 0
    * - u_wbb
      - +217
      - 0
-     - -54
-     - 7
-     - -218
-     - 761
+     - -104
+     - 166
+     - -143
+     - 793
    * - u_responses
      - -232
      - 179
-     - +25
+     - +155
      - 0
-     - +45
+     - +91
      - 0
    * - u_regs
      - -112
      - 62
-     - +225
+     - +186
      - 0
-     - -104
-     - 43
+     - -36
+     - 6
    * - top
      - +245
      - 0
-     - +192
+     - +157
      - 0
-     - -78
-     - 37
+     - -20
+     - 16
    * - ports
      - +307
      - 0
-     - +970
+     - +811
      - 0
-     - +898
+     - +956
      - 0
 
-The paths that still fail in the release runs are these:
+The paths that fail in the release runs are these:
 
-* WBB. The hold logic of the maintenance walk's WBB claim takes the allocation of the same cycle
-  from the T3 command, and the claim's held entry feeds the partition counts and the state of
-  every entry. At the layout size 761 endpoints fail, the worst at the partition count's
-  allocation flag (``count_alloc_r``), and at full size seven entry states fail from the MSHR
+* WBB, at both sizes. The hold logic of the maintenance walk's WBB claim takes the allocation of
+  the same cycle from the T3 command, and the claim's held entry feeds the partition counts and
+  the state of every entry. At the layout size 793 endpoints fail, the worst at the held-entry
+  mask (``held_mask_r``), and at full size 166, the worst at an entry's state from the MSHR
   file's command register.
-* Data banks. From the MSHR file's command register through the fill slot's read line, the
-  responses' source pick and the ready back into a bank's result queue (``hold_line_r``,
-  ``hold_read_sent_r``).
-* Registers and the maintenance engine, at the layout size only. The APB write merge
-  (``merge_value_r``) and the engine's record of writes still pending at a start
-  (``write_pending_r``).
-* MSHR file, at full size only. One endpoint, the promotion flag of the MSHR permits.
+* Ingress, at full size. From the staged new entry (``stage_ar_r``) through the issue choice into
+  the issue register (``issue_op_r``). The same path passed with +3 ps in the run on the RTL one
+  change earlier, in which the ingress RTL was the same.
+* Tag pipeline, at full size. From the init-done register of the tag array, which fans out to the
+  T0 choice, to the forwarding flag of T1 and the tag macros' address pins.
+* MSHR file and data banks, at full size. The promotion flag of the MSHR permits, and from the
+  MSHR file's command register through the fill slot's read line and the responses' source pick
+  back into a bank's result queue.
+* Registers and the maintenance engine, at the layout size. The APB write merge
+  (``merge_value_r``) and the engine's record of the walked set's ways (``ways_r``).
 
-Before the last changes to the maintenance walk and the WBB, the same flow gave -141 ps at full
-size and +6 ps at the layout size, which is the best figure measured at that size. The spread
-between runs is described below.
+The best figures measured are -109 ps at full size, in the ``make synth`` run on the RTL one
+change before the release (the alone mode of the tag pipeline then held the grant whether or not
+the engine offered its op), and +6 ps at the layout size, in a ``make synth-small`` run before the
+last changes to the maintenance walk and the WBB. The spread between runs is described below.
 
 The units keep the late decisions away from wide logic. Counters that T3 changes store the T3
 event in a register and count it one cycle later, while the limits are compared one cycle ahead
@@ -348,9 +352,10 @@ requests per cycle).
 No path is left from an input port to an output port. A path from an upstream input to an
 upstream output could have at most 953 ps of slack (2,353 ps less 700 ps of input delay and 700 ps
 of output delay, and less still for the memory and APB ports). In the release run of
-``make synth-small`` every output endpoint has at least 898 ps (``o_s_wready``, which is made from
-registers and ``i_rst_n``, whose paths are false paths in synthesis), and in the release run of
-``make synth`` at least 970 ps (``o_s_bid``). Every other output endpoint starts at a register.
+``make synth-small`` every output endpoint has at least 956 ps. In the release run of
+``make synth`` the worst output endpoint is ``o_s_wready`` at +811 ps, on a path that starts at the
+tag array's init-done register, and every other output has more than 953 ps. WREADY is made from
+registers and ``i_rst_n``, whose paths are false paths in synthesis.
 
 Layout
 ------
@@ -377,12 +382,17 @@ nets to ``6_summary.rpt``, which the table script reads together with the router
 Results
 ~~~~~~~
 
-The layout does not close yet. Two settings were tried, on the RTL of this release. After global
-routing the first run met setup and hold at both corners, and the second missed hold by 3.6 ps on
-six endpoints. In both runs the detailed router left thousands of spacing faults, so neither run
-reached the final report and its table. The figures below are
-from the flow's reports of each ``make pnr`` run (``5_global_route.rpt`` for timing after global
-routing, ``5_route_drc.rpt`` and the router's log for the faults).
+The layout does not close. Two settings were tried on an earlier RTL (before the bounded
+maintenance walk, the registered readies and the last timing changes). After global routing the
+first run met setup and hold at both corners, and the second missed hold by 3.6 ps on six
+endpoints. In both runs the detailed router left thousands of spacing faults, so neither run
+reached the final report and its table. A third run, with the settings of the first, was made on
+the release RTL but its last change (the alone mode of the tag pipeline's grant). After global
+routing it met setup at WC by 1.1 ps (total 0 ps) and missed hold at BC by 7.45 ps, on an input
+path from ``i_m_rdata``. The detailed router then left 3,953 faults after four rounds and stopped
+with unrouted nets, after 1,214 s on four threads. The figures below are from the flow's reports
+of each ``make pnr`` run (``5_global_route.rpt`` for timing after global routing,
+``5_route_drc.rpt`` and the router's log for the faults).
 
 .. list-table::
    :header-rows: 1
@@ -439,8 +449,8 @@ input delay of 40 ps, while the registers behind them see 342 to 892 ps of tree 
 input path misses hold by about that latency. The flow pads them with chains of hold buffers (for
 example more than twelve ``BUFx4`` on ``i_m_rdata[382]`` in the second run), which adds 55,000 to
 89,000 cells to place and route. The neighbours of the slice sit on the same clock tree, so the
-port delays should count from the tree's latency. That change to the constraints, and a macro
-grid that keeps the supply stripes off the pin edges, are the next steps. No RTL path misses
+port delays should count from the tree's latency. Neither that change to the constraints nor a
+macro grid that keeps the supply stripes off the pin edges has been tried. No RTL path misses
 setup after global routing.
 
 Equivalence
@@ -462,14 +472,18 @@ fails the target.
      - Result
      - Run time
      - Notes
-   * - Routed, second run
+   * - Routed, second run (earlier RTL)
      - equivalent (exit 0)
      - 4 min 17 s
      - 143 macros compared at their pins, registers free
-   * - Synthesized (``make synth-small``)
+   * - Synthesized (``make synth-small``), earlier RTL
      - equivalent (exit 0)
      - 7 min 48 s
      - the same job with ``EQUIV_NETLIST`` set to the synthesis netlist, on 2 threads
+   * - Synthesized (``make synth-small``), release RTL
+     - equivalent (exit 0)
+     - 3 min 36 s
+     - the same job on 3 threads
 
 Gate-level run
 ~~~~~~~~~~~~~~
@@ -498,10 +512,9 @@ response, memory read and write-back with the reference model.
        miss, a stash write hit on a partition 0 line, and the counters of partitions 0 and 2.
 
 The upstream drivers of the testbench leave the AR and AW fields unknown until their first
-transfer. ARREADY and AWREADY follow the partition and length of the request on offer even while
-its valid is low (see the Known issues), so with unknown fields both ready outputs go unknown
-once the init walk ends, in the RTL too. The test drives the idle fields to zero, as a real
-master drives them.
+transfer, and the test drives the idle fields to zero, as a real master drives them. Before the
+readies were registered, ARREADY and AWREADY followed the partition and length of the request on
+offer even while its valid was low, so unknown fields made both ready outputs unknown.
 
 .. list-table::
    :header-rows: 1
@@ -511,19 +524,21 @@ master drives them.
      - ``test_gate_reset_and_traffic``
      - ``test_gate_every_output_known``
      - Run time
-   * - ``make gate``, routed netlist of the second run
+   * - ``make gate-synth``, release RTL
      - pass
-     - known failure
+     - pass
+     - 9 min 26 s
+   * - ``make gate``, routed netlist of the second run (earlier RTL)
+     - pass
+     - fail
      - 23 min 19 s (7,559 ns of simulated time)
-   * - ``make gate-synth``
+   * - ``make gate-synth``, earlier RTL
      - pass
-     - known failure
+     - fail
      - 19 min 24 s
 
-Every control output is known from the first cycle after reset in both netlists, and the traffic
-test matches the model. The check of every output fails on six payload outputs (``s_axi_bid``,
-``s_axi_bresp``, ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_wdata`` and ``m_axi_wstrb``), which come
-from registers that no reset clears and stay unknown until their first transfer. The RTL, run in
-the simulator from unknown values with the same test, fails the same way, and passes the traffic
-test. The Known issues document lists the failure, so ``make gate`` reports it as known and
-passes on the traffic test.
+On the earlier RTL the check of every output failed on six payload outputs (``s_axi_bid``,
+``s_axi_bresp``, ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_wdata`` and ``m_axi_wstrb``), which came
+from registers that no reset cleared. Those registers are reset in the release RTL, and its
+synthesized netlist passes both tests. There is no routed netlist of the release RTL, because its
+layout stops in detailed routing, so ``make gate`` has not been run on it.
