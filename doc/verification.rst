@@ -891,15 +891,8 @@ touched must then be gone from the cache (or kept, for a clean), and lines out o
        after the init walk, accepted exactly when the channel becomes ready
 
 The register accesses of these tests are driven on the APB pins directly, so that a setup phase
-falls on a chosen cycle. The testbench's shared model keeps the maintenance block unmapped until
-the slice has the engine, so the register map test still matches the landed RTL.
-
-On the landed tree every maintenance test fails at its first maintenance register access, and they
-are listed as known failures. The checks after a command have therefore not yet run against an
-engine. A scratch copy of the racing and R-2 tests with the command left out ran through their
-traffic phases without a false mismatch and failed where a missing command must fail. That run also
-showed that a WBB entry presented on a stalled AW channel already counts as sent, so the R-2 tests
-hold the channel with an earlier write-back and overtake the entry queued behind it.
+falls on a chosen cycle. A WBB entry presented on a stalled AW channel already counts as sent, so
+the R-2 tests hold the channel with an earlier write-back and overtake the entry queued behind it.
 
 Random soak
 -----------
@@ -1019,8 +1012,9 @@ folder.
 Results
 ~~~~~~~
 
-``make soak SEEDS=10`` was run from seeds 1001, 1011 and 1021, which makes 30 seeds on each build
-and 90 runs of 14,000 requests. Every check of the soak passed in every run, and every bin of the
+``make soak SEEDS=10`` was run from seeds 1001, 1011 and 1021 on the RTL before the registered
+readies, the bounded maintenance walk and the last timing changes, which makes 30 seeds on each
+build and 90 runs of 14,000 requests. Every check of the soak passed in every run, and every bin of the
 soak's cover points was hit in each batch of 30. Two runs failed only on the tag pipeline assertion
 ``a_newest_unsent_first``, seed 1008 on the default build and seed 1015 on the lean build, both
 while a partition clean or flush ran. The cause was the tag match's age order of the WBB entries,
@@ -1040,6 +1034,11 @@ tag pipeline kept the ingress grant low for an op that was no longer offered. Th
 holds the grant only while the engine offers its op, the run is kept as the case
 ``soak-small-alone-wait.txt``, and seeds 1 to 4 pass on every build with every bin of the soak's
 cover points hit (``make soak SEEDS=4 SOAK_FIRST_SEED=1``).
+
+On the release RTL, ``make soak SEEDS=10`` (seeds 1001 to 1010 on each build, 30 runs, 17 minutes
+with two jobs beside other work) passed 29 runs. Seed 1008 on the small build fails the check on
+full-line writes to memory, as described in the Known issues, and is kept as the case
+``soak-small-writeback-history.txt``.
 
 We checked that the soak can fail by running it on copies of the RTL with three rows of the
 mutant table. m11 fails the downstream check (a read of a line while its write-back is in flight),
