@@ -84,10 +84,10 @@ Open check failure
 Verification gaps
 -----------------
 
-- Mutants (``make mutants``): 40 live rows, all killed except m23 and m27, which are proved
-  equivalent, and none waived. The table has been run with ``make mutants`` on four jobs since the
-  ingress split, but not yet in ``.ci/run``. The Verification document, under Mutants, has the
-  results.
+- Mutants (``make mutants-ci``): 40 live rows, of which 38 are killed and m23 and m27 are proved
+  equivalent, with none waived, in ``.ci/run`` on the release RTL. Reset values can still be drawn,
+  because the draw script leaves out only lines that name the reset input (m02 and m50 were such
+  rows). The Verification document, under Mutants, has the results.
 - The formal proofs (``make formal``) cover the MSHR file and the read tracker alone, at 4 MSHRs,
   4 ways and 4 tracker entries. The MSHR file proofs rest on invariants of the unit's own state,
   and the AR queue, the MSHR permits and the tag pipeline around the unit have none. The
@@ -118,9 +118,9 @@ Verification gaps
   is checked only on lines that no request evicts (WK-2 and MR-4). Against the walk without its
   WBB claim, MR-4 failed on that limit but its walk still finished within the budget, so no test
   shows requests taking every freed entry from the walk.
-- ``make ci`` took 44 minutes in ``.ci/run`` on a clean clone, above the half hour it aims at, but
-  only while other jobs held about three quarters of the machine. Its 90 minutes of CPU time come
-  to about 12 minutes on 8 idle cores, which has not yet been measured.
+- ``.ci/run`` on a clean clone of the release passed in 19 minutes 16 seconds (1,156 s) on 8 cores,
+  while a soak run with two jobs shared the machine for part of the time. That is within the half
+  hour aimed at, but it was not measured on an idle machine or on 2 cores.
 - The random soak (``test_soak``) cannot see when the maintenance walk visits a set, so its
   cover points for requests meeting the walk rest on an even spread of the run over the sets. It
   checks no partition counters, no minimum occupancy and no prefetch feedback, and it checks

@@ -1079,9 +1079,9 @@ of simulation, so a compiled image is not reused.
 Run time
 ~~~~~~~~
 
-The full ``.ci/run`` on a clean clone passed in 44 minutes (2,632 s) on 8 cores, while other jobs
-kept the load average between 20 and 26, so the steps had about two of the eight cores on average.
-The closing table of that run gave:
+The full ``.ci/run`` of the release, on a clean clone with an empty HOME, passed in 19 minutes 16
+seconds (1,156 s) on 8 cores, while a soak run with two jobs shared the machine for part of the
+time. The closing table of that run gave:
 
 .. list-table::
    :header-rows: 1
@@ -1091,31 +1091,34 @@ The closing table of that run gave:
      - Wall time (s)
      - CPU time (s)
    * - ``coverage``
-     - 2,609
-     - 1,481
+     - 1,138
+     - 2,441
    * - ``test``
-     - 2,398
-     - 1,156
+     - 1,044
+     - 1,767
    * - ``mutants-ci``
-     - 2,427
-     - 2,365
+     - 903
+     - 3,063
    * - ``formal``
-     - 1,245
-     - 391
+     - 444
+     - 517
    * - ``lint``
-     - 35
-     - 12
+     - 11
+     - 17
    * - ``elab``
-     - 6
-     - 1
+     - 2
+     - 2
    * - ``.ci/run`` in all
-     - 2,632
-     - 5,423
+     - 1,156
+     - 7,807
 
-The CPU time is the better guide on a shared machine. Its 90 minutes come to about 12 minutes of
-wall time on 8 idle cores and about 45 minutes on 2, plus the package install, because the
-longest single runs take only a few minutes of CPU time. The mutants take the largest share, much
-of it in the Verilator builds of a unit testbench for every unit row. Right after that run, with the load
+An earlier run of the same script, before ``test_maint`` was split and the steps were run side
+by side, took 44 minutes while other jobs held about three quarters of the machine.
+
+The CPU time is the better guide on a shared machine. By estimate, its 130 minutes would come to about 17
+minutes of wall time on 8 idle cores and about an hour on 2, plus the package install, because
+the longest single runs take only a few minutes of CPU time. The mutants take the largest share, much
+of it in the Verilator builds of a unit testbench for every unit row. Right after the earlier run, with the load
 average between 4 and 16, the simulator suite alone (``make -C dv test``) took 3.6 minutes of wall
 time and 12 minutes of CPU time, where it had taken 10 minutes before ``test_maint`` was split. A
 new step, such as a soak, is added to ``CI_STEPS`` in the top makefile and shares the same slots.

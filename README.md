@@ -28,33 +28,42 @@ all on one clock at a target of 425 MHz in ASAP7.
                     +-----------+
 ```
 
-## Features in this release
+## Release 1.0
+
+This is release 1.0 of the slice. Every feature below is in the RTL and tested at the top level, and
+the VERSION register reads 0x0001_0000. The streaming-miss rate, setup timing at 425 MHz and the
+layout miss their targets. One seed of the random soak (`make soak`) fails a check on the values
+written back to memory, and its cause has not been found. These points, the verification gaps and the known
+design weaknesses are listed in the Known issues document.
+
+## Features
 
 - 2,048 sets of 16 ways, 31-bit tags, SRRIP replacement with 2-bit RRPV, four data banks.
 - AXI4 slave with 48-bit addresses, 512-bit data and 8-bit IDs; one request accepted per cycle, reads of
   one ID returned in order, hits passing misses across IDs, posted writes with B in acceptance order.
+- Registered ARREADY, AWREADY and WREADY with a one-entry skid register on each address channel, so no
+  upstream input reaches an output in the same cycle.
 - 32-entry request table in 16 per-partition queues with same-line ordering, weighted round-robin issue
   and replay without a replay queue.
 - 48 MSHRs with up to four merged targets, write strobes merged into fills, at most 12 prefetch misses,
   prefetches dropped rather than replayed, promotion of a prefetch miss on a demand merge.
 - 16-entry write-back buffer with read hits, partial merges and full-line overtakes, one write per line
-  in flight downstream.
+  in flight downstream, and at most 12 entries per partition.
 - Error handling: SLVERR for bursts, error fills with their write bytes sent on to memory, sticky error
   registers with the failing address and an interrupt.
 - Partitions: 16 partition IDs, each with a way mask, minimum and maximum occupancy, an MSHR
   reservation and an issue weight; stash writes allocate in a chosen partition and update another
   partition's line in place.
-- APB4 registers: identification, build, per-partition configuration, counters and occupancy, sticky
-  errors.
+- APB4 registers: identification, release, build, per-partition configuration, counters and occupancy,
+  sticky errors, maintenance control and status.
 - Join partition, insertion predictor (16K counters trained by reuse) and prefetch feedback with a
   per-core throttle level.
 - Maintenance operations: clean, invalidate and flush of one line, one partition or the whole slice,
-  with traffic running.
+  with traffic running. A walk records the in-scope ways of each set at its first visit and claims the
+  next free WBB entry when it is refused one, so it finishes within a stated number of visits per set.
 - Build parameters: `SETS` and `MSHRS` (2,048 and 48; 256 and 16 for layout), and `PREDICTOR_EN`,
   `JOIN_EN`, `FEEDBACK_EN`. Two builds ship: the default build and the lean build, which clears all
   three options.
-
-The open points are listed in the Known issues document.
 
 ## Measured results
 
@@ -62,15 +71,24 @@ The open points are listed in the Known issues document.
 |---|---|---|---|
 | requests accepted per cycle, all hits at random addresses, no backpressure | at least 0.85 | 1.0 | `make test` |
 | unloaded read-hit latency, AR handshake to RVALID | at most 10 cycles | 9 cycles | `make test` |
-| streaming misses with a 102-cycle memory | 0.4706 lines per cycle (12.8 GB/s) | 0.4553 lines per cycle, MSHR reused every 106 cycles | `make test` |
+| streaming misses with a 102-cycle memory | 0.4706 lines per cycle (12.8 GB/s) | 0.4553 lines per cycle, MSHR reused every 106 cycles (missed) | `make test` |
 | victim hit-rate drop under a streaming aggressor (256-set build) | at most 2 points | 0.0 points | `make isolation` |
 | victim MSHR wait, 99th percentile (256-set build) | at most 8 cycles | 6 cycles | `make isolation` |
 | prefetch level of a low-accuracy core | minimum within two intervals | minimum 1.41 intervals after the accuracy fell | `make test` |
-| worst setup slack at 425 MHz, full size, slow corner | 0 ps or better | -232 ps on the final RTL, layout estimate +18 ps (best run -168 ps) | `make synth` |
-| line and branch coverage | at least 90% | 99.9% of lines, 99.3% of branch arms, every cover-point bin hit or excluded | `make coverage` |
+| worst setup slack at 425 MHz, full size, slow corner | 0 ps or better | -232 ps, total -23,179 ps (missed; best run -109 ps) | `make synth` |
+| worst setup slack at 425 MHz, layout size, slow corner | 0 ps or better | -143 ps, total -38,108 ps (missed; best run +6 ps) | `make synth-small` |
+| layout at the layout size: routed, no DRC fault, setup and hold met at both corners | all met | not closed: 3,953 router faults left and unrouted nets; after global routing setup +1.1 ps (WC), hold -7.45 ps (BC); 20 min on 4 threads | `make pnr` |
+| synthesized netlist of the layout size equal to the RTL | proved | equivalent, 3 min 36 s | `make equivalence` with `EQUIV_NETLIST` set to the `make synth-small` netlist |
+| synthesized netlist from unknown values: outputs known after reset, traffic test | pass | pass, 9 min 26 s | `make gate-synth` |
+| line and branch coverage | at least 90% | 99.8% of lines, 99.3% of branch arms, every cover-point bin hit or excluded | `make coverage` |
+| mutants killed or proved equivalent, at most two waived | all | 40 live rows: 38 killed, 2 proved equivalent, none waived | `make mutants-ci` |
+| CI run on a clean clone | about half an hour | 19 min 16 s (1,156 s), beside other work on the same 8 cores | `.ci/run` |
 
-The streaming and timing misses are explained in the Known issues document, with every other open
-point.
+The layout figures are from the release RTL but its last change, a one-gate change of the tag
+pipeline's grant. The synthesis, equivalence, gate-level and isolation figures are from the
+release RTL.
+
+The misses are explained in the Known issues document, with every other open point.
 
 ## Using the repository
 
@@ -88,11 +106,14 @@ log ends with each step's result, wall time and CPU time.
 | `make coverage` | line and branch coverage of the suite under Verilator, and the test plan's cover points |
 | `make formal` | unbounded proofs of MSHR merging and read ordering at 4 MSHRs and 4 ways, and the same properties in simulation |
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` against their tests (`make mutants-ci` runs the rows of the units listed for CI) |
-| `make soak` | the mixed random soak, `SEEDS` seeds (10 by default) on each build (`make test` runs two a build) |
+| `make soak` | the mixed random soak, `SEEDS` seeds (10 by default) on each build (`make test` runs four a build) |
 | `make isolation` | the partition isolation target on the 256-set build |
 | `make model` | the two Murphi protocol models (needs Debian's `rumur`; not run in CI) |
 | `make synth` | full-size synthesis with ASAP7 SRAM macros at 425 MHz (not run in CI) |
 | `make synth-small` | the same at the layout size, 256 sets and 16 MSHRs (not run in CI) |
+| `make pnr` | layout of the layout-size netlist in the OpenROAD flow, and its results table (not run in CI) |
+| `make equivalence` | equivalence of the routed netlist with the RTL (not run in CI) |
+| `make gate`, `make gate-synth` | gate-level run of the routed or the synthesized netlist from unknown values (not run in CI) |
 
 The tools behind each step, and their versions, are listed in `tools/README.rst`. The documents are in
 `doc/`: the interface specification, the microarchitecture and unit pages, the register map, the
@@ -104,5 +125,5 @@ design review, synthesis, verification and the known issues.
 | `dv/` | reference model, cocotb top-level tests, unit testbenches, protocol models, mutants |
 | `doc/` | specification and design documents (reStructuredText) |
 | `include/` | C register header |
-| `syn/` | timing constraints and library settings |
+| `syn/` | timing constraints, library settings and the layout configuration |
 | `tools/` | everything that names the team's synthesis, layout, simulation and equivalence tools |
