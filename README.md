@@ -84,8 +84,9 @@ design weaknesses are listed in the Known issues document.
 | mutants killed or proved equivalent, at most two waived | all | 40 live rows: 38 killed, 2 proved equivalent, none waived | `make mutants-ci` |
 | CI run on a clean clone | about half an hour | 19 min 16 s (1,156 s), beside other work on the same 8 cores | `.ci/run` |
 
-The layout figures are from the release RTL but its last change, a one-gate change of the tag
-pipeline's grant. The synthesis, equivalence, gate-level and isolation figures are from the
+The layout runs the whole slice at the reduced size of 256 sets and 16 MSHRs with every feature in
+(about 340,000 cells after synthesis), from the same RTL, file lists and SDC as `make synth`. Its
+figures are from the release RTL but its last change, a one-gate change of the tag pipeline's grant. The synthesis, equivalence, gate-level and isolation figures are from the
 release RTL.
 
 The misses are explained in the Known issues document, with every other open point.
