@@ -148,6 +148,22 @@ class SoakImage:
                 found.add((base & ~covered) | written)
         return found
 
+    def _branch_history(self, window, line, writes):
+        """Every value the line passes through if the visit came before write k.
+
+        After the visit the line is read again from memory and takes writes k, k+1 and so on one
+        at a time, so memory can see it after any of them, not only after the last.
+        """
+        found = set()
+        for base in self.memory_since(line, window.start):
+            found.add(base)
+            for start in range(len(writes)):
+                value = base
+                for data, mask in writes[start:]:
+                    value = merge(value, data, mask)
+                    found.add(value)
+        return found
+
     def allowed(self, token):
         line = token.line
         state = self.lines[line]
@@ -190,9 +206,10 @@ class SoakImage:
             if not window.may_cover(line, state.owners):
                 continue
             if window.loses_data:
-                branch = self._branch(window, line, window.writes.get(line, []))
+                writes = window.writes.get(line, [])
+                branch = self._branch(window, line, writes)
                 state.values = branch if window.surely_covers(state.owners) else state.values | branch
-                state.history |= state.values
+                state.history |= state.values | self._branch_history(window, line, writes)
                 state.generation += 1
             elif window.surely_covers(state.owners):
                 # Memory holds the value the line had at the visit or a later one.

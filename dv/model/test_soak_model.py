@@ -96,3 +96,17 @@ def test_read_after_later_invalidate_start_may_see_memory():
 
 def test_strobe_mask():
     assert strobe_mask(0b101) == 0xFF00FF
+
+
+def test_invalidate_history_holds_values_between_writes():
+    memory = Memory()
+    image = image_with(memory, {LINE: 0x1111})
+    image.add_owner(LINE, 4)
+    image.start(Command(OP_INVALIDATE, SCOPE_SLICE), 20)
+    image.write(LINE, 0xAAAA, 0x3)
+    image.write(LINE, 0x00BB, 0x1)
+    image.write(LINE, 0xCCCC, 0x3)
+    image.complete(lambda line: 0x1111)
+    # The visit fell between the first two writes, and memory saw the line before the third.
+    assert 0x11BB in image.state(LINE).history
+    assert 0x11BB not in image.state(LINE).values
