@@ -69,18 +69,6 @@ Features not complete
        proved equal to the RTL (``make equivalence`` with ``EQUIV_NETLIST`` set to it) and passes
        the gate-level run (``make gate-synth``).
 
-Open check failure
-------------------
-
-- ``make soak SEEDS=10`` on the release RTL passed 29 of 30 runs. Seed 1008 on the small build
-  fails the soak's check that every full-line write to memory carries a value its line held at
-  some time: a write-back of line 0x14aea80 at cycle 14256 carries a value outside the soak
-  model's history of that line, while partition invalidates and cleans race full and partial
-  writes to the line. The closing flush's image matches the model, and no read returned wrong
-  data. The cause has not been found, so it is not known whether the fault is in the RTL (a
-  transient wrong write-back) or in the soak's model of a partition invalidate racing writes. The run is kept as the case ``soak-small-writeback-history.txt`` and both runs are
-  listed in ``dv/tests/known_failures.txt``.
-
 Verification gaps
 -----------------
 

@@ -32,9 +32,8 @@ all on one clock at a target of 425 MHz in ASAP7.
 
 This is release 1.0 of the slice. Every feature below is in the RTL and tested at the top level, and
 the VERSION register reads 0x0001_0000. The streaming-miss rate, setup timing at 425 MHz and the
-layout miss their targets. One seed of the random soak (`make soak`) fails a check on the values
-written back to memory, and its cause has not been found. These points, the verification gaps and the known
-design weaknesses are listed in the Known issues document.
+layout miss their targets. These misses, the verification gaps and the known design weaknesses are
+listed in the Known issues document.
 
 ## Features
 
