@@ -106,9 +106,8 @@ Verification gaps
   is checked only on lines that no request evicts (WK-2 and MR-4). Against the walk without its
   WBB claim, MR-4 failed on that limit but its walk still finished within the budget, so no test
   shows requests taking every freed entry from the walk.
-- ``.ci/run`` on a clean clone of the release passed in 19 minutes 16 seconds (1,156 s) on 8 cores,
-  while a soak run with two jobs shared the machine for part of the time. That is within the half
-  hour aimed at, but it was not measured on an idle machine or on 2 cores.
+- ``.ci/run`` on a clean clone of the release passed in 17 minutes 58 seconds (1,078 s) on 8 cores
+  with nothing else running, within the half hour aimed at. It has not been measured on 2 cores.
 - The random soak (``test_soak``) cannot see when the maintenance walk visits a set, so its
   cover points for requests meeting the walk rest on an even spread of the run over the sets. It
   checks no partition counters, no minimum occupancy and no prefetch feedback, and it checks

@@ -1084,9 +1084,8 @@ of simulation, so a compiled image is not reused.
 Run time
 ~~~~~~~~
 
-The full ``.ci/run`` of the release, on a clean clone with an empty HOME, passed in 19 minutes 16
-seconds (1,156 s) on 8 cores, while a soak run with two jobs shared the machine for part of the
-time. The closing table of that run gave:
+The full ``.ci/run`` of the release, on a clean clone with an empty HOME, passed in 17 minutes 58
+seconds (1,078 s) on 8 cores with nothing else running. The closing table of that run gave:
 
 .. list-table::
    :header-rows: 1
@@ -1096,32 +1095,32 @@ time. The closing table of that run gave:
      - Wall time (s)
      - CPU time (s)
    * - ``coverage``
-     - 1,138
-     - 2,441
+     - 1,057
+     - 2,613
    * - ``test``
-     - 1,044
-     - 1,767
+     - 934
+     - 1,881
    * - ``mutants-ci``
-     - 903
-     - 3,063
+     - 746
+     - 3,000
    * - ``formal``
-     - 444
-     - 517
+     - 414
+     - 533
    * - ``lint``
-     - 11
-     - 17
+     - 8
+     - 14
    * - ``elab``
-     - 2
+     - 1
      - 2
    * - ``.ci/run`` in all
-     - 1,156
-     - 7,807
+     - 1,078
+     - 8,043
 
 An earlier run of the same script, before ``test_maint`` was split and the steps were run side
 by side, took 44 minutes while other jobs held about three quarters of the machine.
 
-The CPU time is the better guide on a shared machine. By estimate, its 130 minutes would come to about 17
-minutes of wall time on 8 idle cores and about an hour on 2, plus the package install, because
+The CPU time is the better guide on a shared machine. By estimate, its 134 minutes would come to
+about an hour of wall time on 2 cores, plus the package install, because
 the longest single runs take only a few minutes of CPU time. The mutants take the largest share, much
 of it in the Verilator builds of a unit testbench for every unit row. Right after the earlier run, with the load
 average between 4 and 16, the simulator suite alone (``make -C dv test``) took 3.6 minutes of wall

@@ -81,7 +81,7 @@ listed in the Known issues document.
 | synthesized netlist from unknown values: outputs known after reset, traffic test | pass | pass, 9 min 26 s | `make gate-synth` |
 | line and branch coverage | at least 90% | 99.8% of lines, 99.3% of branch arms, every cover-point bin hit or excluded | `make coverage` |
 | mutants killed or proved equivalent, at most two waived | all | 40 live rows: 38 killed, 2 proved equivalent, none waived | `make mutants-ci` |
-| CI run on a clean clone | about half an hour | 19 min 16 s (1,156 s), beside other work on the same 8 cores | `.ci/run` |
+| CI run on a clean clone | about half an hour | 17 min 58 s (1,078 s) on 8 cores | `.ci/run` |
 
 The layout runs the whole slice at the reduced size of 256 sets and 16 MSHRs with every feature in
 (about 340,000 cells after synthesis), from the same RTL, file lists and SDC as `make synth`. Its
