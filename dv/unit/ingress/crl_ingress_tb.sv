@@ -155,6 +155,17 @@ module crl_ingress_tb;
   int unsigned request_percent = 5;
   int unsigned passed_by = 0;
 
+  // Expected op of an address handshake, before its kind and write fields
+  function automatic issue_op_t request_op(input axi_user_t user, input logic [ADDR_W-1:0] addr);
+    issue_op_t op = '0;
+    op.join_build = user.join_build;
+    op.line = addr[ADDR_W-1:OFFSET_W];
+    op.part = user.part;
+    op.core = user.core;
+    op.signature = user.signature;
+    return op;
+  endfunction
+
   function automatic int unsigned line_slot(input line_addr_t line);
     return int'(line[2:0]) % LINES;
   endfunction
@@ -188,13 +199,8 @@ module crl_ingress_tb;
       if (ar_valid && ar_ready) begin
         automatic parked_t request;
         ar_taken = 1'b1;
-        request.op = '0;
+        request.op = request_op(ar_user, ar_addr);
         request.op.kind = ar_user.prefetch ? REQ_PREFETCH : REQ_READ;
-        request.op.join_build = ar_user.join_build;
-        request.op.line = ar_addr[ADDR_W-1:OFFSET_W];
-        request.op.part = ar_user.part;
-        request.op.core = ar_user.core;
-        request.op.signature = ar_user.signature;
         request.id = ar_id;
         request.len = ar_len;
         ar_parked.push_back(request);
@@ -243,16 +249,11 @@ module crl_ingress_tb;
           w_last_queue.push_back(beat == int'(aw_len));
         end
         b_queue.push_back({aw_id, (aw_len != 0) ? RESP_SLVERR : RESP_OKAY});
-        request.op = '0;
+        request.op = request_op(aw_user, aw_addr);
         request.op.kind = REQ_WRITE;
         request.op.full_line = &request.line.strb;
         request.op.no_strobe = ~|request.line.strb;
         request.op.stash = aw_user.stash;
-        request.op.join_build = aw_user.join_build;
-        request.op.line = aw_addr[ADDR_W-1:OFFSET_W];
-        request.op.part = aw_user.part;
-        request.op.core = aw_user.core;
-        request.op.signature = aw_user.signature;
         request.id = aw_id;
         request.len = aw_len;
         aw_parked.push_back(request);
