@@ -258,6 +258,15 @@ def prepare(work, source):
     return work / "rtl"
 
 
+def prune(work):
+    """Delete a finished run's build products, keeping its logs and results."""
+    build = work / "build"
+    if build.exists():
+        for path in build.rglob("*"):
+            if path.is_file() and path.suffix not in (".log", ".xml", ".rc", ".txt"):
+                path.unlink()
+
+
 def run_mutant(row, out, source, timeout, equivalent):
     start = time.monotonic()
     work = out / row["id"]
@@ -276,12 +285,14 @@ def run_mutant(row, out, source, timeout, equivalent):
         outcome = prove_equivalent(row, source, rtl, work, timeout)
     if note:
         outcome.cause = "; ".join(text for text in (note, outcome.cause) if text)
+    prune(work)
     return row, outcome, time.monotonic() - start
 
 
 def run_baseline(test, out, source, timeout):
     work = out / ("baseline-" + re.sub(r"\W", "-", test))
     outcome = run_test(test, prepare(work, source), work, timeout)
+    prune(work)
     return test, outcome
 
 
