@@ -226,7 +226,7 @@ async def request_at(env, kind, line, data, after_walk=None):
     else:
         request = drive_write(env, line, data, ident=5, user=user_bits(part=2))
         valid = dut.s_axi_awvalid
-    await held_until_accepted(env, request, valid, env.build.sets + 400)
+    await held_until_accepted(env, request, valid, env.build.init_walk + 400)
     return request
 
 
@@ -246,15 +246,21 @@ async def test_axi_first_cycle_after_reset_and_walk(dut):
         await env.reset(wait_init=False)
         request = await task
         walks[kind] = request.accept_cycle - env.reset_release_cycle
+        dut._log.info("%s held from reset accepted %d cycles after it (init walk %d)", kind, walks[kind],
+                      env.build.init_walk)
         await env.wait_request(request)
         if request.resp != OKAY:
             env.fail(f"{kind} held from reset answered {request.resp}")
-        if not env.build.sets <= walks[kind] <= env.build.sets + WALK_SLACK:
-            env.fail(f"{kind} held from reset accepted {walks[kind]} cycles after it, the walk takes {env.build.sets}")
+        if not env.build.init_walk <= walks[kind] <= env.build.init_walk + WALK_SLACK:
+            env.fail(f"{kind} held from reset accepted {walks[kind]} cycles after it, the walk takes "
+                     f"{env.build.init_walk}")
         crl_cov.sample_first_cycle(kind)
         await env.drain()
         await env.quiesce()
         await read_back(env, lines)
+    if walks["read"] != walks["write"]:
+        env.fail(f"ARREADY rose {walks['read']} and AWREADY {walks['write']} cycles after reset, both rise "
+                 f"one cycle after the walk")
 
     # Valid from the end of the walk
     for kind, line in (("read", lines[2]), ("write", lines[3])):
