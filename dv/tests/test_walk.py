@@ -10,13 +10,14 @@ from cocotbext.axi.axi_channels import AxiBTransaction
 
 from crl_env import (FULL_STRB, LINE_BYTES, OKAY, PERIOD_NS, SLVERR, WBB_ENTRIES, first_difference,
                      random_line_data, user_bits)
-from crl_maint_model import (OP_FLUSH, OP_INVALIDATE, REG_MAINT_CMD, REG_MAINT_STATUS, SCOPE_PARTITION,
-                             SCOPE_SLICE, STATUS_BUSY, STATUS_REFUSED, Command, command_value)
+from crl_maint_model import (OP_CLEAN, OP_FLUSH, OP_INVALIDATE, REG_MAINT_CMD, REG_MAINT_STATUS,
+                             SCOPE_PARTITION, SCOPE_SLICE, STATUS_BUSY, STATUS_DONE, STATUS_REFUSED, Command,
+                             command_value)
 from crl_serial import check_counters, serial_op
-from test_maint import (PART_CONFIG, PART_STRIDE, Placed, expect_reg, fill_serial, fresh_lines, maint_env,
-                        read_all, read_all_racing, reg_read, reg_write, spread, spread_sets, start_command,
-                        wait_done)
-from test_ready import ReadyWatch
+from test_maint import (OP_NAMES, PART_CONFIG, PART_STRIDE, SCOPE_NAMES, Placed, expect_reg, fill_serial,
+                        fresh_lines, maint_env, read_all, read_all_racing, reg_read, reg_write, spread, spread_sets,
+                        start_command, wait_done)
+from test_ready import TABLE_SHARE, TRACKER_ENTRIES, ReadyWatch
 
 log = logging.getLogger("cocotb.walk")
 log.setLevel(logging.INFO)
@@ -459,4 +460,239 @@ async def test_wk3_partition_flush_with_error_fill(dut):
 async def test_wk3_partition_invalidate_with_error_fill(dut):
     env = await start(dut)
     await wk3_case(env, OP_INVALIDATE)
+    env.finish()
+
+
+def check_memory_image(env, label, lines):
+    """After a flush of a quiet slice, memory holds the latest data written to every line."""
+    for line in lines:
+        expected = env.model.image(line)
+        if env.mem.data(line) != expected:
+            env.fail(f"{label}: memory of {line:#x} differs from the model, "
+                     f"{first_difference(expected, env.mem.data(line))}")
+
+
+async def final_flush(env, label, lines):
+    await env.drain()
+    await env.quiesce(limit=200000)
+    run = await start_command(env, OP_FLUSH, SCOPE_SLICE)
+    await wait_done(env, run, OP_CYCLES * visit_bound([WAYS] * env.build.sets, SCOPE_SLICE))
+    await env.quiesce()
+    check_memory_image(env, f"{label}, after a flush of the slice", lines)
+
+
+class CapWatch:
+    """Cycles in which a partition has 12 writes in flight, and cycles with AW held by the slice."""
+
+    def __init__(self, env, owned):
+        self.env = env
+        self.owned = owned
+        self.cycles = 0
+        self.at_cap = 0
+        self.aw_held = 0
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        env = self.env
+        dut = env.dut
+        while True:
+            await RisingEdge(env.clock)
+            self.cycles += 1
+            count = sum(1 for line in env.mem.writes_in_flight.values() if self.owned(line))
+            self.at_cap += count >= WBB_PART_LIMIT
+            self.aw_held += dut.s_axi_awvalid.value == 1 and dut.s_axi_awready.value == 0
+
+
+class SpreadResponses:
+    """Gives every downstream write its own B delay, drawn from shortest to longest."""
+
+    def __init__(self, env, shortest, longest):
+        self.env = env
+        self.shortest = shortest
+        self.longest = longest
+        self.rng = random.Random(env.build.seed * 97)
+        env.mem._write_response = self._write_response
+
+    async def _write_response(self, ident, line):
+        mem = self.env.mem
+        await Timer((self.rng.randint(self.shortest, self.longest) - 0.5) * PERIOD_NS, "ns")
+        error = line in mem.write_error_lines
+        mem.b.send_nowait(AxiBTransaction(bid=ident, bresp=SLVERR if error else OKAY))
+
+    def stop(self):
+        del self.env.mem._write_response
+
+
+# WK-1: the partition's own waiting evictions against its flush
+@cocotb.test(timeout_time=3000, timeout_unit="ms")
+async def test_wk1_partition_flush_beside_waiting_evictions(dut):
+    """A flush of partition 1 while partition 1 holds 12 WBB entries and has a dirty eviction waiting
+    for every entry it frees.
+
+    Partition 1 owns dirty lines in six quiet sets and fills two stream sets with dirty lines. A
+    stream of its full-line write misses (one in four a read miss) then runs into the stream sets
+    against B responses delayed by 200 to 400 cycles, keeping its table share full of requests that
+    wait for a WBB entry, and runs until the flush reports DONE. DONE must come within the cycle budget, which
+    allows one B delay for each write-back and for the writes accepted before the start, and
+    MAINT_VISITS must stay within the bound of the interface specification. At DONE memory holds the
+    quiet lines' data. Every request is answered with the model's data, no partition exceeds 12
+    writes in flight, and after a flush of the quiet slice memory holds the model's data for every
+    line.
+    """
+    env = await start(dut)
+    owner = user_bits(part=1, core=1)
+    quiet_sets = spread_sets(env, 6, first=5)
+    dirty = []
+    for set_index in quiet_sets:
+        dirty += await fill_serial(env, set_index, 4, owner, 0x3600)
+    stream_sets = other_sets(env, set(quiet_sets), 2, env.build.sets // 2 + 7)
+    for set_index in stream_sets:
+        await fill_serial(env, set_index, WAYS, owner, 0x3700)
+    longest = 400
+    responses = SpreadResponses(env, longest // 2, longest)
+    env.sb.use_model = True
+
+    # Partition 1 at its cap, with its table share waiting for entries
+    stream = Stream(env, 1, stream_sets, 0x50000, 8, read_share=0.25)
+    owned_sets = {env.build.set_of(line) for line in dirty} | set(stream_sets)
+
+    def owned(line):
+        return line is not None and env.build.set_of(line) in owned_sets
+
+    watch = WbbWatch(env, lambda line: 1 if owned(line) else None, dirty)
+    task = cocotb.start_soon(stream.run())
+    for _ in range(4 * longest):
+        await RisingEdge(env.clock)
+        if sum(1 for line in env.mem.writes_in_flight.values() if owned(line)) >= WBB_PART_LIMIT:
+            break
+    else:
+        env.fail(f"partition 1 reached only {watch.most.get(1, 0)} writes in flight, the case needs "
+                 f"{WBB_PART_LIMIT}")
+    await ClockCycles(env.clock, longest)
+
+    # Every write accepted before the start waits for an entry of the partition, oldest first.
+    recorded = recorded_ways(env, SCOPE_PARTITION, part=1, busy_sets=stream_sets)
+    drain = longest + DRAIN_SLACK
+    ahead = -(-(TABLE_SHARE + 1) // WBB_PART_LIMIT)
+    budget = cycle_budget(recorded, 0, drain, len(dirty) + WAYS * len(stream_sets)) + ahead * drain
+    cap = CapWatch(env, owned)
+    run = await start_command(env, OP_FLUSH, SCOPE_PARTITION, part=1)
+    await check_walk(env, run, recorded, budget, "WK-1 waiting evictions")
+    cap.task.cancel()
+    check_memory(env, run, dirty)
+    env.record("WK-1 waiting evictions, walk cycles with partition 1 at 12 writes in flight",
+               round(cap.at_cap / cap.cycles, 3))
+    env.record("WK-1 waiting evictions, walk cycles with AW held", round(cap.aw_held / cap.cycles, 3))
+    log.info(f"walk {cap.cycles} cycles, {cap.at_cap} at the cap, {cap.aw_held} with AW held; stream sent "
+             f"{len(stream.requests)}, most writes in flight {watch.most}")
+
+    await stop_streams(env, [stream], [task])
+    watch.task.cancel()
+    responses.stop()
+    await final_flush(env, "WK-1 waiting evictions", dirty + stream.lines)
+    await read_all_racing(env, dirty + stream.lines[-48:])
+    env.finish()
+
+
+# Walk with the upstream R channel stalled
+STALL_CYCLES = 6000
+
+
+async def r_stall_case(env, op, scope):
+    rng = random.Random(env.build.seed * 89 + op * 4 + scope)
+    label = f"R stalled, {OP_NAMES[op]} of {SCOPE_NAMES[scope]}"
+    owner = user_bits(part=1, core=1)
+    quiet_sets = spread_sets(env, 6, first=11)
+    dirty = []
+    for set_index in quiet_sets:
+        dirty += await fill_serial(env, set_index, 3, owner, 0x3800)
+    placed = Placed(env)
+    hit_sets = other_sets(env, set(quiet_sets), 8, env.build.sets // 4 + 1)
+    spread(env, placed, [2, 3], hit_sets, 6, rng, kinds=("read", "write", "partial"))
+    await placed.install()
+    hit_lines = [line for line, _, _ in placed.lines]
+    miss_sets = other_sets(env, set(quiet_sets) | set(hit_sets), 2, 3 * env.build.sets // 4 + 5)
+    misses = []
+    for index, set_index in enumerate(miss_sets):
+        lines = fresh_lines(env, set_index, 8, 0x3900 + 0x10 * index)
+        misses += [(1, line) for line in lines[:4]] + [(2, line) for line in lines[4:]]
+
+    # RREADY low, then misses of partitions 1 and 2 and more hits than the read trackers hold. The
+    # memory reads of partition 1's misses are held until a third of the stall has passed.
+    env.watchdog_limit = STALL_CYCLES + 4000
+    env.up.r.pause = True
+    held_lines = [line for part, line in misses if part == 1]
+    for line in held_lines:
+        env.mem.hold(line)
+    reads = []
+    for index, (part, line) in enumerate(misses):
+        reads.append(env.up.read(line, ident=index % 16, user=user_bits(part=part, core=part)))
+    for index in range(TRACKER_ENTRIES + 32):
+        part = 2 + index % 3
+        reads.append(env.up.read(rng.choice(hit_lines), ident=index % 16, user=user_bits(part=part, core=part)))
+    await ClockCycles(env.clock, 400)
+    if env.dut.s_axi_arready.value == 1 and env.up.sent_reads:
+        env.fail(f"{label}: ARREADY high with {len(env.up.sent_reads)} reads still to send, the trackers should be used")
+
+    recorded = recorded_ways(env, scope, part=1, busy_sets=miss_sets)
+    write_backs = len(env.model.maint.lines_in_scope(Command(op, scope, part=1))) + WAYS * len(miss_sets)
+    answered = sum(read.done.is_set() for read in reads)
+    run = await start_command(env, op, scope, part=1)
+    done_in_stall = None
+    while env.cycle < run.access + STALL_CYCLES:
+        if env.mem.holds and env.cycle >= run.access + STALL_CYCLES // 3:
+            for line in held_lines:
+                env.mem.release(line)
+        status = await reg_read(env, REG_MAINT_STATUS)
+        if status & STATUS_DONE and env.mem.holds:
+            env.fail(f"{label}: DONE while the fills of recorded ways wait for memory")
+        if status & STATUS_DONE and done_in_stall is None:
+            done_in_stall = env.cycle - run.access
+            log.info(f"{run.name}: DONE {done_in_stall} cycles after the start, with RREADY low")
+    if sum(read.done.is_set() for read in reads) != answered:
+        env.fail(f"{label}: reads answered while RREADY was low")
+    env.up.r.pause = False
+    held = env.cycle - run.access
+    env.record(f"{label}, DONE before the release", "no" if done_in_stall is None else "yes")
+
+    # From the release every recorded fill may wait for the R beats queued ahead of its targets.
+    budget = cycle_budget(recorded, env.mem.latency + FILL_SLACK + TRACKER_ENTRIES,
+                          env.mem.write_latency + DRAIN_SLACK, write_backs, scope)
+    await check_walk(env, run, recorded, budget, label, held)
+    check_memory(env, run, dirty + (hit_lines if scope == SCOPE_SLICE else []))
+    await env.drain()
+    for read in reads:
+        if read.resp != OKAY:
+            env.fail(f"{label}: {read.describe()} answered {read.resp}")
+    await final_flush(env, label, dirty + hit_lines + [line for _, line in misses])
+    await read_all_racing(env, dirty + hit_lines + [line for _, line in misses])
+    env.watchdog_limit = 4000
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def test_partition_flush_with_r_stalled(dut):
+    """A flush of partition 1 started while upstream RREADY is held low for 6,000 cycles.
+
+    Before the start, partition 1 owns dirty lines in six sets, partitions 2 and 3 own lines in
+    eight more, and RREADY goes low with read misses of partitions 1 and 2 and more read hits than
+    the read trackers hold sent behind them. Memory holds the reads of partition 1's misses until
+    2,000 cycles after the start. No read is answered while RREADY is low, and DONE must not come
+    while those fills wait for memory. DONE may come later in the stall, and must come within the
+    cycle budget counted from the release, with
+    MAINT_VISITS within its bound. Memory holds the flushed lines' data at DONE, every read returns
+    the model's data in order per ID, and after a flush of the quiet slice memory holds the model's
+    data for every line.
+    """
+    env = await start(dut)
+    await r_stall_case(env, OP_FLUSH, SCOPE_PARTITION)
+    env.finish()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def test_slice_clean_with_r_stalled(dut):
+    """The same stall around a clean of the whole slice, whose write-backs include the lines of
+    partitions 2 and 3.
+    """
+    env = await start(dut)
+    await r_stall_case(env, OP_CLEAN, SCOPE_SLICE)
     env.finish()
