@@ -529,28 +529,29 @@ async def test_wk1_partition_flush_beside_waiting_evictions(dut):
     """A flush of partition 1 while partition 1 holds 12 WBB entries and has a dirty eviction waiting
     for every entry it frees.
 
-    Partition 1 owns dirty lines in six quiet sets and fills two stream sets with dirty lines. A
-    stream of its full-line write misses (one in four a read miss) then runs into the stream sets
-    against B responses delayed by 200 to 400 cycles, keeping its table share full of requests that
-    wait for a WBB entry, and runs until the flush reports DONE. DONE must come within the cycle budget, which
-    allows one B delay for each write-back and for the writes accepted before the start, and
-    MAINT_VISITS must stay within the bound of the interface specification. At DONE memory holds the
-    quiet lines' data. Every request is answered with the model's data, no partition exceeds 12
-    writes in flight, and after a flush of the quiet slice memory holds the model's data for every
-    line.
+    Partition 1 owns 12 dirty lines in each of eight quiet sets and fills two stream sets with
+    dirty lines. A stream of its full-line write misses (one in four a read miss) then runs into
+    the stream sets against B responses delayed by 200 to 400 cycles, keeping its table share full
+    of requests that wait for a WBB entry, and runs until the flush reports DONE. DONE must come
+    within the cycle budget, which allows one B delay for each write-back and for the writes
+    accepted before the start, and MAINT_VISITS must stay within the bound of the interface
+    specification. At DONE memory holds the quiet lines' data. Every request is answered with the
+    model's data, the walk never has more than four write-backs of quiet lines in flight, no
+    partition exceeds 12 writes in flight, and after a flush of the quiet slice memory holds the
+    model's data for every line.
     """
     env = await start(dut)
     owner = user_bits(part=1, core=1)
-    quiet_sets = spread_sets(env, 6, first=5)
-    dirty = []
-    for set_index in quiet_sets:
-        dirty += await fill_serial(env, set_index, 4, owner, 0x3600)
+    quiet_sets = spread_sets(env, 8, first=5)
     stream_sets = other_sets(env, set(quiet_sets), 2, env.build.sets // 2 + 7)
     for set_index in stream_sets:
         await fill_serial(env, set_index, WAYS, owner, 0x3700)
+    placed = Placed(env)
+    spread(env, placed, [1], quiet_sets, 12, random.Random(env.build.seed * 101), kinds=("write",))
+    await placed.install()
+    dirty = [line for line, _, _ in placed.lines]
     longest = 400
     responses = SpreadResponses(env, longest // 2, longest)
-    env.sb.use_model = True
 
     # Partition 1 at its cap, with its table share waiting for entries
     stream = Stream(env, 1, stream_sets, 0x50000, 8, read_share=0.25)
