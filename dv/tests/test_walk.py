@@ -273,6 +273,7 @@ async def test_mr4_partition_flush_with_contested_entries(dut):
         for set_index in spread_sets(env, 12, first=4):
             dirty += await fill_serial(env, set_index, 2, owner, 0x3000 + 0x10 * round_index)
         gate = BurstGate(env, period, burst)
+        env.sb.use_model = True
 
         # Partitions 2 and 3 evict their own dirty lines and keep all 16 entries taken
         first_tag = 0x10000 * (round_index + 1)
@@ -296,6 +297,7 @@ async def test_mr4_partition_flush_with_contested_entries(dut):
         check_memory(env, run, dirty)
         log.info(f"most writes in flight {watch.most}, of them maintenance {watch.most_maintenance}")
         await read_all(env, dirty)
+        env.sb.use_model = True
         await read_all_racing(env, streams[0].lines[-32:] + streams[1].lines[-32:])
         await check_counters(env, (1,))
     env.finish()
@@ -314,6 +316,7 @@ async def test_wk1_flush_of_partition_at_wbb_limit(dut):
     busy_sets = other_sets(env, set(walked_sets), 2, env.build.sets // 3 + 1)
 
     # Partition 1 evicts its own dirty lines with slow B, so it sits at 12 entries
+    env.sb.use_model = True
     stream = Stream(env, 1, busy_sets, 0x30000, 16)
     watch = WbbWatch(env, lambda line: 1 if line in dirty or env.build.set_of(line) in busy_sets else None, dirty)
     task = cocotb.start_soon(stream.run())
@@ -332,6 +335,7 @@ async def test_wk1_flush_of_partition_at_wbb_limit(dut):
     log.info(f"most writes in flight {watch.most}, of them maintenance {watch.most_maintenance}")
     env.mem.write_latency = 6
     await read_all(env, dirty)
+    env.sb.use_model = True
     await read_all_racing(env, stream.lines[-40:])
     env.finish()
 
@@ -375,6 +379,7 @@ async def test_wk2_slice_flush_beside_dirty_misses(dut):
     log.info(f"most writes in flight {watch.most}, of them maintenance {watch.most_maintenance}")
     env.mem.write_latency = 6
     await read_all(env, dirty)
+    env.sb.use_model = True
     await read_all_racing(env, stream.lines[-48:])
     env.finish()
 
