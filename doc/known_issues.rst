@@ -115,13 +115,13 @@ Verification gaps
   the writes to one line. The specification gives no bound from a fill to its R beats, so the
   soak's bound of 256 cycles with RREADY high is its own. With mutant m31, which breaks the tag
   pipeline's path for maintenance ops, only RTL assertions fail the soak and its own checks pass.
-- ``test_reset`` does not run on the small build. Its first-access test after the init walk allows
-  656 cycles for the walk, but with the predictor the small build's walk takes 2,048 cycles, so it
-  fails there.
 - Started from unknown values instead of the random two-state start of ``make test``, the RTL
   trips seven immediate and deferred assertions (in ``crl_wbb``, ``crl_tag_choice`` and
   ``crl_tag_outcome``) at time 0, before reset is first applied, because they read unknown inputs.
-  Gate-level runs have no assertions and are not affected.
+  Gate-level runs have no assertions and are not affected. The random two-state start of
+  ``make test SEED=2`` trips two of them as well (``a_join_ways_only_for_builds`` and
+  ``a_line_flags`` in ``crl_tag_choice``, at time 0), so every module of that seed fails on the
+  simulator's exit status although its tests pass. ``make test`` runs seed 1, which is clean.
 - The protocol models leave out error fills, maintenance, partitions beyond a requester with no
   allocatable way, replacement, and more than one set or bank.
 
@@ -131,7 +131,11 @@ Design weaknesses
 - The maintenance walk's bound on visits holds whatever the traffic, but its time depends on the
   downstream and upstream channels. A recorded fill waits for memory and for the return of its read
   targets, and an op refused a bank queue slot waits until that queue has room, which a stalled R
-  channel can delay for as long as it lasts. No test stalls R during a walk.
+  channel can delay for as long as it lasts. ``test_walk.test_partition_flush_with_r_stalled`` and
+  ``test_walk.test_slice_clean_with_r_stalled`` (``make test``) hold RREADY low for 6,000 cycles
+  with every read tracker in use. On this RTL the walk went on during the stall and ended inside
+  it on the small build, so a stall of that kind did not hold it. Which stall could hold it is not
+  known.
 - A claim whose refused line leaves the record before the entry is held still takes the next
   entry to free, and the walk keeps that entry idle until its next decided op or the end of the
   command. Requests then have one entry fewer for that time. No test measures it.
@@ -141,8 +145,12 @@ Design weaknesses
   took no T3 signal there (the claim living only while the engine waited, and use and give-back
   landing a cycle late) met the WBB at -94 ps but left a whole-slice flush beside dirty misses
   waiting past its limit in a verification test, for a reason not found, and was withdrawn.
-- No test reproduces the starvation that the WBB claim removes, where a partition at its cap
-  takes every entry it frees for its own misses while its flush waits.
+- The starvation that the WBB claim removes, where a partition at its cap takes every entry it
+  frees for its own misses while its flush waits, is aimed at by
+  ``test_walk.test_wk1_partition_flush_beside_waiting_evictions`` (``make test``). The partition
+  there holds 12 entries, has a miss waiting for every entry it frees, and keeps sending misses
+  until DONE. The test passes on this RTL, but it has not been run against the walk without the
+  claim, so it is not known whether it shows the starvation.
   ``test_maint.test_flush_partition_at_its_wbb_cap`` completes on the RTL with and without the
   claim, because the walk's op often reaches T3 first.
 - The bound on a whole-slice walk is 2 + 3R decided visits per set, not 1 + 2R, because a recorded

@@ -554,9 +554,30 @@ every case, so the budget only catches a walk that is held far beyond its bound.
        ``test_walk.test_wk3_partition_invalidate_with_error_fill``
      - A recorded way whose fill is held at the start and then fails, then a write that may only
        take that way. The write arrived after the visit, so it must stay in the cache, dirty.
+   * - ``test_walk.test_wk1_partition_flush_beside_waiting_evictions``
+     - A partition flush of 96 dirty lines in eight quiet sets while the same partition holds 12
+       entries with its own dirty evictions (each B delayed by 200 to 400 cycles) and keeps its
+       table share full of misses that wait for an entry, so every entry it frees has a waiting
+       request. The misses run until DONE. The budget also allows the writes accepted before the
+       start to take their entries, and memory is compared with the model after a final flush of
+       the quiet slice.
+   * - ``test_walk.test_partition_flush_with_r_stalled``,
+       ``test_walk.test_slice_clean_with_r_stalled``
+     - A partition flush and a whole-slice clean started while upstream RREADY is held low for
+       6,000 cycles, with more reads sent than the read trackers hold and the memory reads of
+       partition 1's misses held for the first 2,000 cycles. DONE must not come while those fills
+       wait for memory, and the budget is counted from the release. Every read must return the
+       model's data in order per ID, and memory must match the model after a final flush.
 
-MR-4, WK-1 and WK-2 also count each partition's writes in flight at every edge (at most 12), and
-every test watches the upstream readies as ``test_ready`` does.
+MR-4, WK-2 and both WK-1 tests also count each partition's writes in flight at every edge (at most
+12), and every test watches the upstream readies as ``test_ready`` does.
+
+In ``make test`` on this RTL the walk beside waiting evictions ends after 11,004 cycles of its
+65,184-cycle budget on the small build (17,694 of 93,856 at full size), with MAINT_VISITS at 498
+against a bound of 1,024, and the partition at 12 writes in flight in 55% of the walk's cycles.
+With RREADY low, the small build's partition flush is done 2,271 cycles after its start, soon
+after the held fills return. At full size the walk alone outlasts the stall and ends 2,268 cycles
+after the release.
 
 ``test_ready`` covers the registered readies and the skid registers. A monitor fails when ARREADY,
 AWREADY or WREADY is high at an edge where reset is low or inside the init walk.
@@ -598,7 +619,9 @@ AWREADY or WREADY is high at an edge where reset is low or inside the init walk.
        Memory must hold the line's value at the command or the write, and a later read returns the
        write (from memory after a flush exactly when memory holds it)
 
-Both modules run on the default, lean and small builds. We also ran them against the RTL as it was
+Both modules run on the default, lean and small builds. The tests with waiting evictions and with
+RREADY low have not been run against any earlier RTL, so it is not known whether they fail on the
+walk without its WBB claim. We also ran the other tests against the RTL as it was
 before the walk record and the skid registers. Against the walk without its record and WBB claim
 (small build), MR-4 and WK-2 fail on the four-entry check, and WK-1 and WK-3 fail on the read of
 MAINT_VISITS, which was not mapped. Against the ingress without skid registers (all three builds),
@@ -888,7 +911,11 @@ touched must then be gone from the cache (or kept, for a clean), and lines out o
      - APB reads and writes whose setup phase is the first cycle after reset, with no wait state
    * - ``test_reset.test_axi_first_cycle_after_reset_and_walk``
      - A read and a write held valid from the first cycle after reset, and from the first cycle
-       after the init walk, accepted exactly when the channel becomes ready
+       after the init walk, accepted exactly when the channel becomes ready. ARREADY and AWREADY
+       must rise in the same cycle, within three cycles of the walk's length.
+
+``test_reset`` runs on the default, lean and small builds. Its walk length is SETS cycles, or 2,048
+cycles in the small build, whose predictor clears its counters eight a cycle.
 
 The register accesses of these tests are driven on the APB pins directly, so that a setup phase
 falls on a chosen cycle. A WBB entry presented on a stalled AW channel already counts as sent, so
