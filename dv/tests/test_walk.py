@@ -624,8 +624,9 @@ async def r_stall_case(env, op, scope):
         misses += [(1, line) for line in lines[:4]] + [(2, line) for line in lines[4:]]
 
     # RREADY low, then misses of partitions 1 and 2 and more hits than the read trackers hold. The
-    # memory reads of partition 1's misses are held until a third of the stall has passed.
-    env.watchdog_limit = STALL_CYCLES + 4000
+    # memory reads of partition 1's misses are held until a third of the stall after the start.
+    watchdog_limit = env.watchdog_limit
+    env.watchdog_limit = STALL_CYCLES + watchdog_limit
     env.up.r.pause = True
     held_lines = [line for part, line in misses if part == 1]
     for line in held_lines:
@@ -638,7 +639,8 @@ async def r_stall_case(env, op, scope):
         reads.append(env.up.read(rng.choice(hit_lines), ident=index % 16, user=user_bits(part=part, core=part)))
     await ClockCycles(env.clock, 400)
     if env.dut.s_axi_arready.value == 1 and env.up.sent_reads:
-        env.fail(f"{label}: ARREADY high with {len(env.up.sent_reads)} reads still to send, the trackers should be used")
+        env.fail(f"{label}: ARREADY high with {len(env.up.sent_reads)} reads still to send, the read trackers "
+                 f"should all be in use")
 
     recorded = recorded_ways(env, scope, part=1, busy_sets=miss_sets)
     write_backs = len(env.model.maint.lines_in_scope(Command(op, scope, part=1))) + WAYS * len(miss_sets)
@@ -672,7 +674,7 @@ async def r_stall_case(env, op, scope):
             env.fail(f"{label}: {read.describe()} answered {read.resp}")
     await final_flush(env, label, dirty + hit_lines + [line for _, line in misses])
     await read_all_racing(env, dirty + hit_lines + [line for _, line in misses])
-    env.watchdog_limit = 4000
+    env.watchdog_limit = watchdog_limit
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
@@ -684,10 +686,9 @@ async def test_partition_flush_with_r_stalled(dut):
     the read trackers hold sent behind them. Memory holds the reads of partition 1's misses until
     2,000 cycles after the start. No read is answered while RREADY is low, and DONE must not come
     while those fills wait for memory. DONE may come later in the stall, and must come within the
-    cycle budget counted from the release, with
-    MAINT_VISITS within its bound. Memory holds the flushed lines' data at DONE, every read returns
-    the model's data in order per ID, and after a flush of the quiet slice memory holds the model's
-    data for every line.
+    cycle budget counted from the release, with MAINT_VISITS within its bound. Memory holds the
+    flushed lines' data at DONE, every read returns the model's data in order per ID, and after a
+    flush of the quiet slice memory holds the model's data for every line.
     """
     env = await start(dut)
     await r_stall_case(env, OP_FLUSH, SCOPE_PARTITION)
