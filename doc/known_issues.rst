@@ -149,8 +149,10 @@ Design weaknesses
   frees for its own misses while its flush waits, is aimed at by
   ``test_walk.test_wk1_partition_flush_beside_waiting_evictions`` (``make test``). The partition
   there holds 12 entries, has a miss waiting for every entry it frees, and keeps sending misses
-  until DONE. The test passes on this RTL, but it has not been run against the walk without the
-  claim, so it is not known whether it shows the starvation.
+  until DONE. The test passes on this RTL. On a copy of the RTL without the claim (the WBB never
+  holds an entry and the engine retries at once) it failed on the small build, where the flush
+  took 1,977 visits against its bound of 1,024, and passed on the default build, so at full size it
+  does not show the starvation (seed 1, ``make test`` with that copy as ``RTL_DIR``).
   ``test_maint.test_flush_partition_at_its_wbb_cap`` completes on the RTL with and without the
   claim, because the walk's op often reaches T3 first.
 - The bound on a whole-slice walk is 2 + 3R decided visits per set, not 1 + 2R, because a recorded
