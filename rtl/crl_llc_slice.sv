@@ -432,6 +432,7 @@ module crl_llc_slice
       .i_init_done   (init_done),
       .i_cmd_valid   (wbb_cmd_valid),
       .i_cmd         (wbb_cmd),
+      .i_cmd_wdata   (wdata),
       .o_status      (wbb_status),
       .o_free_any    (wbb_free_any),
       .o_free_index  (wbb_free_index),

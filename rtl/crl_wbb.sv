@@ -14,7 +14,11 @@ module crl_wbb
 
     // Tag pipeline commands and status
     input  logic                    i_cmd_valid,
+    // The command's own data is not used, see the RAM write below
+    // verilator lint_off UNUSEDSIGNAL
     input  wbb_cmd_t                i_cmd,
+    // verilator lint_on UNUSEDSIGNAL
+    input  write_line_t             i_cmd_wdata,
     output wbb_status_t             o_status    [WBB_ENTRIES],
     output logic                    o_free_any,
     output wbb_idx_t                o_free_index,
@@ -89,6 +93,7 @@ module crl_wbb
   logic         [$clog2(READ_QUEUE_DEPTH)-1:0] read_tail_r;
   logic                                        read_cmd_r;
   wbb_idx_t                                    read_entry_r;
+  logic         [             WBB_ENTRIES-1:0] read_hide_r;
   tracker_idx_t                                read_cmd_tracker_r;
   logic                                        read_pending_r;
   tracker_idx_t                                read_tracker_r;
@@ -151,6 +156,9 @@ module crl_wbb
   logic       [ WBB_ENTRIES-1:0] walk_nxt;
   logic                          held_r;
   logic       [ WBB_ENTRIES-1:0] held_mask_r;
+  logic       [ WBB_ENTRIES-1:0] held_mask_nxt;
+  logic                          held_clear;
+  logic                          hold_own_r;
   wbb_idx_t                      held_entry_r;
   part_t                         held_part_r;
   logic                          claim_r;
@@ -159,6 +167,8 @@ module crl_wbb
   part_t                         release_part_r;
   logic       [WBB_WALK_MAX-1:0] walk_count_onehot;
   logic                          walk_full;
+  logic                          hold_ready;
+  logic                          hold_block;
   logic                          hold_fire;
   logic                          hold_own;
   logic       [ WBB_ENTRIES-1:0] count_freed_r;
@@ -169,31 +179,46 @@ module crl_wbb
   wbb_idx_t                      alloc_entry;
   logic       [ WBB_ENTRIES-1:0] free_onehot;
   logic       [ WBB_ENTRIES-1:0] alloc_onehot;
+  logic       [ WBB_ENTRIES-1:0] alloc_hit;
   logic                          alloc_fire;
+  logic                          take_free;
+  logic                          take_held;
   line_addr_t                    alloc_line;
   part_t                         alloc_part;
 
-  assign alloc_fire   = cmd_alloc || wt_alloc;
-  assign alloc_entry  = (cmd_alloc && i_cmd.held) ? held_entry_r : o_free_index;
+  assign take_held = cmd_alloc && i_cmd.held;
+  assign take_free = (cmd_alloc && !i_cmd.held) || wt_alloc;
+  assign alloc_fire = cmd_alloc || wt_alloc;
+  assign alloc_entry = take_held ? held_entry_r : o_free_index;
 
-  // The entry state takes the allocation one-hot, so the late held flag only picks between two
+  // The entry state takes the allocation one-hot, so the late command only picks between two
   // decoded masks
-  assign free_onehot  = WBB_ENTRIES'(1) << o_free_index;
-  assign alloc_onehot = (cmd_alloc && i_cmd.held) ? held_mask_r : free_onehot;
-  assign alloc_line   = cmd_alloc ? i_cmd.alloc_line : i_wt.line;
-  assign alloc_part   = cmd_alloc ? i_cmd.alloc_part : i_wt.part;
+  assign alloc_onehot = take_held ? held_mask_r : free_onehot;
+  assign alloc_hit    = ({WBB_ENTRIES{take_free}} & free_onehot) |
+      ({WBB_ENTRIES{take_held}} & held_mask_r);
+  assign alloc_line = cmd_alloc ? i_cmd.alloc_line : i_wt.line;
+  assign alloc_part = cmd_alloc ? i_cmd.alloc_part : i_wt.part;
 
   // Free entry and per-partition caps
-  logic [ WBB_ENTRIES-1:0] free_mask;
+  logic [WBB_ENTRIES-1:0] free_mask;
+  logic [WBB_ENTRIES-1:0] free_mask_r;
+  logic [WBB_ENTRIES-1:0] free_mask_nxt;
+  logic [WBB_ENTRIES-1:0] free_state_nxt;
+  logic [WBB_ENTRIES-1:0] free_state_r;
   logic [PART_COUNT_W-1:0] part_count[PARTS];
 
-  // An entry freed while its read hit waits for the RAM port is not handed out before the read.
-  // The walk's held entry is kept one-hot as well, because this mask feeds T3.
+  // An entry freed while its read hit waits for the RAM port is not handed out before the read,
+  // nor is the walk's held entry. The mask starts the paths through T3, so it is registered from
+  // the next states.
+  assign free_mask = free_mask_r;
+
+  // Lowest free entry, one-hot
   always_comb begin
-    free_mask = '0;
+    logic lower_free;
+    lower_free = 1'b0;
     for (int e = 0; e < WBB_ENTRIES; e++) begin
-      free_mask[e] = state_r[e] == WBB_FREE && !(read_cmd_r && read_entry_r == wbb_idx_t'(e)) &&
-          !held_mask_r[e];
+      free_onehot[e] = free_mask[e] && !lower_free;
+      lower_free = lower_free || free_mask[e];
     end
   end
 
@@ -210,11 +235,15 @@ module crl_wbb
 
   // Per-partition counts
   // The allocation is registered as it comes, because T3 decides it too late for the adders,
-  // and counted one cycle later. The cap is compared one cycle ahead with and without it.
-  // Frees are counted one cycle late as well, which only keeps a partition capped one cycle
-  // longer.
+  // and counted one cycle later. So is a held entry of another partition, whose count is
+  // registered before T3 can block the hold, together with the block. The cap is compared one
+  // cycle ahead with and without the increment. Frees are counted one cycle late as well, which
+  // only keeps a partition capped one cycle longer.
   logic [PART_COUNT_W-1:0] part_count_nxt          [PARTS];
   logic [       PARTS-1:0] count_alloc_r;
+  logic [       PARTS-1:0] count_hold_r;
+  logic                    hold_block_r;
+  logic [       PARTS-1:0] count_inc;
   logic [       PARTS-1:0] part_full_r;
   logic [       PARTS-1:0] part_full_after_alloc_r;
   logic [       PARTS-1:0] part_full;
@@ -222,14 +251,14 @@ module crl_wbb
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
       part_count_nxt[p] = part_count[p];
-      if (count_alloc_r[p]) begin
+      if (count_inc[p]) begin
         part_count_nxt[p] = part_count_nxt[p] + 1'b1;
       end
       if (release_r && release_part_r == part_t'(p)) begin
         part_count_nxt[p] = part_count_nxt[p] - 1'b1;
       end
       for (int e = 0; e < WBB_ENTRIES; e++) begin
-        if (count_freed_r[e] && part_r[e] == part_t'(p)) begin
+        if (count_freed_r[e] && !(hold_own_r && held_mask_r[e]) && part_r[e] == part_t'(p)) begin
           part_count_nxt[p] = part_count_nxt[p] - 1'b1;
         end
       end
@@ -242,6 +271,8 @@ module crl_wbb
         part_count[p] <= '0;
       end
       count_alloc_r <= '0;
+      count_hold_r <= '0;
+      hold_block_r <= 1'b0;
       part_full_r <= '0;
       part_full_after_alloc_r <= '0;
     end else begin
@@ -249,15 +280,18 @@ module crl_wbb
         part_count[p] <= part_count_nxt[p];
         part_full_r[p] <= part_count_nxt[p] >= PART_COUNT_W'(WBB_PART_MAX);
         part_full_after_alloc_r[p] <= part_count_nxt[p] >= PART_COUNT_W'(WBB_PART_MAX - 1);
-        count_alloc_r[p] <= (alloc_fire && !(cmd_alloc && i_cmd.held) && alloc_part == part_t'(p)) ||
-            (hold_fire && !hold_own && claim_part_r == part_t'(p));
+        count_alloc_r[p] <= (cmd_alloc && !i_cmd.held && i_cmd.alloc_part == part_t'(p)) ||
+            (wt_alloc && i_wt.part == part_t'(p));
+        count_hold_r[p] <= hold_ready && !hold_own && claim_part_r == part_t'(p);
       end
+      hold_block_r <= hold_block;
     end
   end
 
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
-      part_full[p] = count_alloc_r[p] ? part_full_after_alloc_r[p] : part_full_r[p];
+      count_inc[p] = count_alloc_r[p] || (count_hold_r[p] && !hold_block_r);
+      part_full[p] = count_inc[p] ? part_full_after_alloc_r[p] : part_full_r[p];
     end
   end
 
@@ -291,39 +325,47 @@ module crl_wbb
 
   assign walk_full = walk_count_onehot[WBB_WALK_MAX-1];
 
+  // The hold is settled from registers and the write response alone, and an allocation by T3
+  // in the same cycle only blocks it at the last gate. The entry and partition of the candidate
+  // are registered whether it is taken or not, and the held flag and mask say whether it was.
   assign hold_own = part_r[b_entry] == claim_part_r;
-  assign hold_fire = claim_r && !held_r && i_walk_busy && b_fire &&
-      (!walk_full || walk_r[b_entry]) && !(cmd_alloc && i_cmd.walk) &&
-      (hold_own || (!part_full[claim_part_r] && !(alloc_fire && alloc_part == claim_part_r)));
+  assign hold_ready = claim_r && !held_r && i_walk_busy && b_fire &&
+      (!walk_full || walk_r[b_entry]) && (hold_own || !part_full[claim_part_r]);
+  assign hold_block = (cmd_alloc && i_cmd.walk) ||
+      (!hold_own && cmd_alloc && i_cmd.alloc_part == claim_part_r) ||
+      (!hold_own && wt_alloc && i_wt.part == claim_part_r);
+  assign hold_fire = hold_ready && !hold_block;
+  assign held_clear = i_walk_claim.give_back || !i_walk_busy || take_held;
 
+  always_comb begin
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      held_mask_nxt[e] = (hold_fire && b_entry == wbb_idx_t'(e)) || (held_mask_r[e] && !held_clear);
+    end
+  end
+
+  // An own entry's free is not counted, because the held entry keeps its count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_freed_r <= '0;
+      hold_own_r    <= 1'b0;
     end else begin
       count_freed_r <= freed;
-      if (hold_fire && hold_own) begin
-        count_freed_r[b_entry] <= 1'b0;
-      end
+      hold_own_r    <= hold_fire && hold_own;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      walk_r    <= '0;
-      held_r    <= 1'b0;
+      walk_r      <= '0;
+      held_r      <= 1'b0;
       held_mask_r <= '0;
-      claim_r   <= 1'b0;
-      release_r <= 1'b0;
+      claim_r     <= 1'b0;
+      release_r   <= 1'b0;
     end else begin
       walk_r    <= walk_nxt;
       release_r <= held_r && (i_walk_claim.give_back || !i_walk_busy);
-      if (hold_fire) begin
-        held_r <= 1'b1;
-        held_mask_r <= WBB_ENTRIES'(1) << b_entry;
-      end else if (i_walk_claim.give_back || !i_walk_busy || (cmd_alloc && i_cmd.held)) begin
-        held_r <= 1'b0;
-        held_mask_r <= '0;
-      end
+      held_r    <= hold_fire || (held_r && !held_clear);
+      held_mask_r <= held_mask_nxt;
       if (i_walk_claim.claim && i_walk_busy) begin
         claim_r <= 1'b1;
       end else if (hold_fire || !i_walk_busy) begin
@@ -333,7 +375,7 @@ module crl_wbb
   end
 
   always_ff @(posedge i_clk) begin
-    if (hold_fire) begin
+    if (hold_ready) begin
       held_entry_r <= b_entry;
       held_part_r  <= claim_part_r;
     end
@@ -464,7 +506,8 @@ module crl_wbb
 
   // The line of the tag pipeline and that of a victim or write-through are registered apart,
   // and the choice between them is made behind the registers, so the T3 decision does not
-  // steer the 512 data bits.
+  // steer the 512 data bits. The command's data is taken in every cycle from the write data
+  // that T3 reads, not from the command, which T3 clears when it sends none.
   logic       wr_from_cmd_r;
   line_data_t cmd_data_r;
   line_strb_t cmd_strb_r;
@@ -472,10 +515,8 @@ module crl_wbb
   line_strb_t other_strb_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_cmd_valid) begin
-      cmd_data_r <= i_cmd.wdata.data;
-      cmd_strb_r <= i_cmd.wdata.strb;
-    end
+    cmd_data_r <= i_cmd_wdata.data;
+    cmd_strb_r <= i_cmd_wdata.strb;
     if (i_victim_valid) begin
       other_data_r <= i_victim.data;
       other_strb_r <= '1;
@@ -535,28 +576,96 @@ module crl_wbb
   assign b_entry    = wbb_idx_t'(i_m_bid);
 
   // Entry next state
+  // The state of each entry is worked out for each way the command of the cycle can act on it,
+  // from registers and the other inputs, and the command only picks the result at the end.
+  logic       [WBB_ENTRIES-1:0] b_hit;
+  logic       [WBB_ENTRIES-1:0] victim_hit;
+  logic       [WBB_ENTRIES-1:0] cancel_hit;
+  wbb_state_e                   state_quiet            [WBB_ENTRIES];
+  wbb_state_e                   state_no_victim        [WBB_ENTRIES];
+  wbb_state_e                   state_touched          [WBB_ENTRIES];
+  wbb_state_e                   state_touched_no_victim[WBB_ENTRIES];
+  wbb_state_e                   alloc_state;
+
+  assign alloc_state = (cmd_alloc && !i_cmd.alloc_data) ? WBB_RESERVED : WBB_DATA;
+
+  always_comb begin
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      b_hit[e] = b_fire && b_entry == wbb_idx_t'(e);
+      victim_hit[e] = i_victim_valid && i_victim.entry == wbb_idx_t'(e);
+      cancel_hit[e] = cmd_cancel && i_cmd.action_entry == wbb_idx_t'(e);
+
+      // Untouched by the command
+      state_no_victim[e] = state_r[e];
+      if (drain_read && drain_pick[e]) begin
+        state_no_victim[e] = WBB_SENT;
+      end
+      if (b_hit[e]) begin
+        state_no_victim[e] = WBB_FREE;
+      end
+      state_quiet[e] = state_no_victim[e];
+      if (victim_hit[e] && !b_hit[e] && !(drain_read && drain_pick[e])) begin
+        state_quiet[e] = WBB_DATA;
+      end
+
+      // Touched by a merge or a read, so not launched
+      state_touched_no_victim[e] = b_hit[e] ? WBB_FREE : state_r[e];
+      state_touched[e] = state_touched_no_victim[e];
+      if (victim_hit[e] && !b_hit[e]) begin
+        state_touched[e] = WBB_DATA;
+      end
+
+      // Late choice
+      if (alloc_hit[e]) begin
+        state_nxt[e] = alloc_state;
+      end else if (cancel_hit[e]) begin
+        state_nxt[e] = WBB_FREE;
+      end else if (cmd_touches[e]) begin
+        state_nxt[e] = cmd_writes_ram ? state_touched_no_victim[e] : state_touched[e];
+      end else begin
+        state_nxt[e] = cmd_writes_ram ? state_no_victim[e] : state_quiet[e];
+      end
+    end
+  end
+
+  // Free entries of the next cycle. A victim or a launch never meets a free entry.
+  always_comb begin
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      free_state_nxt[e] = !alloc_hit[e] && (state_r[e] == WBB_FREE || b_hit[e] || cancel_hit[e]);
+      free_mask_nxt[e] = free_state_nxt[e] && !(cmd_read && i_cmd.action_entry == wbb_idx_t'(e)) &&
+          !held_mask_nxt[e];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_mask_r  <= '1;
+      free_state_r <= '1;
+    end else begin
+      free_mask_r  <= free_mask_nxt;
+      free_state_r <= free_state_nxt;
+    end
+  end
+
   always_comb begin
     blocked_nxt = blocked_r;
     wake        = '0;
     freed       = '0;
     for (int e = 0; e < WBB_ENTRIES; e++) begin
-      state_nxt[e] = state_r[e];
       older_nxt[e] = older_r[e];
     end
 
     // Victim data arrival
     if (victim_write) begin
-      state_nxt[i_victim.entry] = WBB_DATA;
-      wake[i_victim.entry]    = 1'b1;
+      wake[i_victim.entry] = 1'b1;
     end
 
     // Cancel by an overtaking full-line write
     // The entries of its line are released one cycle later, from a register, which only delays
     // their drain.
     if (cmd_cancel) begin
-      state_nxt[i_cmd.action_entry] = WBB_FREE;
-      wake[i_cmd.action_entry]    = 1'b1;
-      freed[i_cmd.action_entry]   = 1'b1;
+      wake[i_cmd.action_entry]  = 1'b1;
+      freed[i_cmd.action_entry] = 1'b1;
     end
     if (cancel_r) begin
       for (int e = 0; e < WBB_ENTRIES; e++) begin
@@ -569,16 +678,14 @@ module crl_wbb
     // Launch
     for (int e = 0; e < WBB_ENTRIES; e++) begin
       if (drain_launch[e]) begin
-        state_nxt[e] = WBB_SENT;
-        wake[e]      = 1'b1;
+        wake[e] = 1'b1;
       end
     end
 
     // Completion, which releases a later entry of the same line
     if (b_fire) begin
-      state_nxt[b_entry] = WBB_FREE;
-      wake[b_entry]    = 1'b1;
-      freed[b_entry]   = 1'b1;
+      wake[b_entry]  = 1'b1;
+      freed[b_entry] = 1'b1;
       for (int e = 0; e < WBB_ENTRIES; e++) begin
         if (state_r[e] != WBB_FREE && line_r[e] == line_r[b_entry]) begin
           blocked_nxt[e] = 1'b0;
@@ -587,27 +694,19 @@ module crl_wbb
     end
 
     // Allocation
-    // The age rows and columns of the free entry and of the walk's held entry are written in
-    // every cycle, taken or not, so that the late allocation does not fan out to them. Only
-    // entries holding data read them.
-    if (alloc_fire) begin
-      for (int e = 0; e < WBB_ENTRIES; e++) begin
-        if (alloc_onehot[e]) begin
-          state_nxt[e]   = (cmd_alloc && !i_cmd.alloc_data) ? WBB_RESERVED : WBB_DATA;
-          blocked_nxt[e] = 1'b0;
+    // The age rows and columns of every free entry are written in every cycle, taken or not, so
+    // that the late allocation does not fan out to them. Only entries holding data read them.
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      if (alloc_hit[e]) begin
+        blocked_nxt[e] = 1'b0;
+      end
+    end
+    for (int f = 0; f < WBB_ENTRIES; f++) begin
+      if (free_state_r[f]) begin
+        for (int e = 0; e < WBB_ENTRIES; e++) begin
+          older_nxt[f][e] = !free_state_r[e];
+          older_nxt[e][f] = 1'b0;
         end
-      end
-    end
-    if (o_free_any) begin
-      for (int e = 0; e < WBB_ENTRIES; e++) begin
-        older_nxt[o_free_index][e] = state_r[e] != WBB_FREE;
-        older_nxt[e][o_free_index] = 1'b0;
-      end
-    end
-    if (held_r) begin
-      for (int e = 0; e < WBB_ENTRIES; e++) begin
-        older_nxt[held_entry_r][e] = state_r[e] != WBB_FREE;
-        older_nxt[e][held_entry_r] = 1'b0;
       end
     end
 
@@ -676,11 +775,15 @@ module crl_wbb
 
   assign strb_written = ram_wr_strb | (strb_r[ram_wr_addr_r] & {STRB_W{ram_wr_merge_r}});
 
+  // The line and partition of every free entry are written in every cycle, taken or not, so
+  // that the late allocation only steers the data. Every reader of a line or a partition looks
+  // only at entries that are not free. The free states have their own register, to keep this
+  // load off the free mask, which starts the paths through T3.
   // The strobes follow the RAM write, one cycle after its command. A reserved entry keeps
   // old strobes until its victim arrives, which sets them all.
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < WBB_ENTRIES; e++) begin
-      if (alloc_fire && alloc_onehot[e]) begin
+      if (free_state_r[e]) begin
         line_r[e] <= alloc_line;
         part_r[e] <= alloc_part;
       end
@@ -715,13 +818,17 @@ module crl_wbb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_cmd_r     <= 1'b0;
+      read_hide_r    <= '0;
       read_pending_r <= 1'b0;
       read_count_r   <= '0;
       read_head_r    <= '0;
       read_tail_r    <= '0;
       read_full_r    <= 1'b0;
     end else begin
-      read_cmd_r     <= cmd_read;
+      read_cmd_r <= cmd_read;
+      for (int e = 0; e < WBB_ENTRIES; e++) begin
+        read_hide_r[e] <= cmd_read && i_cmd.action_entry == wbb_idx_t'(e);
+      end
       read_pending_r <= read_cmd_r;
       if (read_push) begin
         read_tail_r <= read_tail_r + 1'b1;
@@ -805,8 +912,29 @@ module crl_wbb
 
   // Assertions
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the state before it is unknown. The flag is
+  // compared four-state, so that it reads as unset before the first reset.
+  logic reset_seen_r;
+  logic check_off;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reset_seen_r <= 1'b1;
+    end
+  end
+
+  assign check_off = !i_rst_n || reset_seen_r !== 1'b1;
+
+  logic [WBB_ENTRIES-1:0] free_state;
+
+  always_comb begin
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      free_state[e] = state_r[e] == WBB_FREE;
+    end
+  end
+
   property p_stable_aw;
-    @(posedge i_clk) disable iff (!i_rst_n) o_m_awvalid && !i_m_awready |=> o_m_awvalid && $stable(
+    @(posedge i_clk) disable iff (check_off) o_m_awvalid && !i_m_awready |=> o_m_awvalid && $stable(
         o_m_awaddr
     ) && $stable(
         o_m_awid
@@ -815,7 +943,7 @@ module crl_wbb
   assert property (p_stable_aw);
 
   property p_stable_w;
-    @(posedge i_clk) disable iff (!i_rst_n) o_m_wvalid && !i_m_wready |=> o_m_wvalid && $stable(
+    @(posedge i_clk) disable iff (check_off) o_m_wvalid && !i_m_wready |=> o_m_wvalid && $stable(
         o_m_wdata
     ) && $stable(
         o_m_wstrb
@@ -824,75 +952,131 @@ module crl_wbb
   assert property (p_stable_w);
 
   property p_stable_read;
-    @(posedge i_clk) disable iff (!i_rst_n) o_rdata_valid && !i_rdata_ready |=>
+    @(posedge i_clk) disable iff (check_off) o_rdata_valid && !i_rdata_ready |=>
         o_rdata_valid && $stable(
         o_rdata
     );
   endproperty
   assert property (p_stable_read);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> state_r[b_entry] == WBB_SENT);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
+      b_fire |-> state_r[b_entry] == WBB_SENT);
+  assert property (@(posedge i_clk) disable iff (check_off)
       b_fire |-> i_m_bid[MEM_ID_W-1:WBB_W] == '0);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_alloc && !i_cmd.held |-> o_free_any);
+  assert property (@(posedge i_clk) disable iff (check_off)
+      cmd_alloc && !i_cmd.held |-> o_free_any);
 
   // Walk entries and the claim
   a_held_only_for_walk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
       cmd_alloc && i_cmd.held |-> i_cmd.walk && held_r && state_r[held_entry_r] == WBB_FREE);
 
   a_held_not_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
       held_r && alloc_fire && !(cmd_alloc && i_cmd.held) |-> alloc_entry != held_entry_r);
 
   a_held_mask :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
       held_mask_r == (held_r ? WBB_ENTRIES'(1) << held_entry_r : '0));
 
+  a_free_mask :
+  assert property (@(posedge i_clk) disable iff (check_off)
+      free_mask_r == (~(read_hide_r | held_mask_r) & free_state));
+
+  a_free_state :
+  assert property (@(posedge i_clk) disable iff (check_off) free_state_r == free_state);
+
+  a_read_hide :
+  assert property (@(posedge i_clk) disable iff (check_off)
+      read_hide_r == (read_cmd_r ? WBB_ENTRIES'(1) << read_entry_r : '0));
+
   a_walk_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+  assert property (@(posedge i_clk) disable iff (check_off) $countones(
       walk_r
   ) + 32'(held_r) <= WBB_WALK_MAX);
 
   for (genvar p = 0; p < PARTS; p++) begin : g_part_cap
     a_part_cap :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (check_off)
         part_count[p] <= PART_COUNT_W'(WBB_PART_MAX));
   end
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
       i_victim_valid |-> state_r[i_victim.entry] == WBB_RESERVED);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
       cmd_merge || cmd_cancel |-> state_r[i_cmd.action_entry] == WBB_DATA);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
       cmd_read |-> state_r[i_cmd.action_entry] inside {WBB_DATA, WBB_SENT});
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
       read_push |-> read_count_r < READ_COUNT_W'(READ_QUEUE_DEPTH) || read_pop);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
       read_cmd_r |-> state_r[read_entry_r] != WBB_RESERVED && !cmd_touches[read_entry_r]);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
       read_cmd_r |-> !(ram_wr_en_r && ram_wr_addr_r == read_entry_r));
   for (genvar e = 0; e < WBB_ENTRIES; e++) begin : g_flag_checks
     a_write_pending :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (check_off)
         write_pending_r[e] == (ram_wr_en_r && ram_wr_addr_r == wbb_idx_t'(e)));
     a_strb_full :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (check_off)
         state_r[e] inside {WBB_DATA, WBB_SENT} && !write_pending_r[e] |->
         strb_full_r[e] == &strb_r[e]);
   end
   // The strobes of an entry lag its RAM write by one cycle, which no read hit can see
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
       cmd_read |-> !(ram_wr_en_r && ram_wr_addr_r == i_cmd.action_entry));
 
-  // One write per line in flight
+  // Entries of one line
+  // Every write response unblocks all later entries of its line, so a third live entry of a
+  // line could put two of its writes in flight. The keep rule of cleans and flushes and the
+  // overtake of unsent entries only are what hold a line to two entries.
+  logic [WBB_ENTRIES-1:0] same_line     [WBB_ENTRIES];
+  logic [WBB_ENTRIES-1:0] same_line_sent[WBB_ENTRIES];
+  logic [WBB_ENTRIES-1:0] aw_same_line;
+  logic [WBB_ENTRIES-1:0] unanswered_r;
+  logic [WBB_ENTRIES-1:0] b_onehot;
+
   always_comb begin
     for (int a = 0; a < WBB_ENTRIES; a++) begin
-      for (int b = a + 1; b < WBB_ENTRIES; b++) begin
-        assert (!(i_rst_n && state_r[a] == WBB_SENT && state_r[b] == WBB_SENT
-            && line_r[a] == line_r[b]));
+      for (int b = 0; b < WBB_ENTRIES; b++) begin
+        same_line[a][b] = state_r[b] != WBB_FREE && line_r[b] == line_r[a];
+        same_line_sent[a][b] = a != b && state_r[b] == WBB_SENT && line_r[b] == line_r[a];
       end
     end
   end
+
+  for (genvar e = 0; e < WBB_ENTRIES; e++) begin : g_line_checks
+    a_two_entries_per_line :
+    assert property (@(posedge i_clk) disable iff (check_off) state_r[e] != WBB_FREE |-> $countones(
+        same_line[e]
+    ) <= 2);
+    a_one_sent_per_line :
+    assert property (@(posedge i_clk) disable iff (check_off)
+        state_r[e] == WBB_SENT |-> same_line_sent[e] == '0);
+  end
+
+  // Writes downstream between AW and B
+  assign b_onehot = b_fire ? WBB_ENTRIES'(1) << b_entry : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unanswered_r <= '0;
+    end else begin
+      unanswered_r <= unanswered_r & ~b_onehot;
+      if (o_m_awvalid && i_m_awready) begin
+        unanswered_r[aw_entry_r] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      aw_same_line[e] = unanswered_r[e] && !b_onehot[e] && line_r[e] == aw_line_r;
+    end
+  end
+
+  a_one_write_per_line :
+  assert property (@(posedge i_clk) disable iff (check_off)
+      o_m_awvalid && i_m_awready |-> aw_same_line == '0);
 `endif
 
 endmodule
