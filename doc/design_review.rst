@@ -198,7 +198,8 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
      - The WBB keeps the allocation order of its entries, and the lookup takes the newest entry of
        the line. The older one drains first, and the newer waits for its B.
      - ``test_mr1_clean_then_eviction_of_one_way`` (line and partition commands),
-       ``test_read_behind_eviction_of_cleaned_line``
+       ``test_read_behind_eviction_of_cleaned_line``, assertions ``a_two_entries_per_line`` and
+       ``a_one_write_per_line``
    * - MR-2
      - A steady stream of hits or misses to one set in scope puts a same-set op directly ahead of
        every visit, and the maintenance op, which replays on any change of its set ahead, never

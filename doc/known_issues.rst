@@ -119,9 +119,9 @@ Verification gaps
   656 cycles for the walk, but with the predictor the small build's walk takes 2,048 cycles, so it
   fails there.
 - Started from unknown values instead of the random two-state start of ``make test``, the RTL
-  trips seven immediate and deferred assertions (in ``crl_wbb``, ``crl_tag_choice`` and
-  ``crl_tag_outcome``) at time 0, before reset is first applied, because they read unknown inputs.
-  Gate-level runs have no assertions and are not affected.
+  trips six immediate and deferred assertions (in ``crl_tag_choice`` and ``crl_tag_outcome``) at
+  time 0, before reset is first applied, because they read unknown inputs. The WBB's assertions
+  stay off until the first reset. Gate-level runs have no assertions and are not affected.
 - The protocol models leave out error fills, maintenance, partitions beyond a requester with no
   allocatable way, replacement, and more than one set or bank.
 
@@ -135,12 +135,6 @@ Design weaknesses
 - A claim whose refused line leaves the record before the entry is held still takes the next
   entry to free, and the walk keeps that entry idle until its next decided op or the end of the
   command. Requests then have one entry fewer for that time. No test measures it.
-- The WBB's hold logic takes T3 signals (the allocation of the same cycle, and the use and
-  give-back of the held entry), and ``make synth`` on this RTL gave the WBB -159 ps over 838
-  endpoints, ending at the held-entry mask, with the maintenance engine at +48 ps. A version that
-  took no T3 signal there (the claim living only while the engine waited, and use and give-back
-  landing a cycle late) met the WBB at -94 ps but left a whole-slice flush beside dirty misses
-  waiting past its limit in a verification test, for a reason not found, and was withdrawn.
 - No test reproduces the starvation that the WBB claim removes, where a partition at its cap
   takes every entry it frees for its own misses while its flush waits.
   ``test_maint.test_flush_partition_at_its_wbb_cap`` completes on the RTL with and without the
@@ -151,8 +145,11 @@ Design weaknesses
 - On every write response the WBB unblocks every later entry of the response's line, not only the
   next one, so three entries of one line could put two writes of it in flight. By reasoning the
   rules that keep an entry while a clean or flush runs and that let a full-line write overtake only
-  an unsent entry hold a line to two entries, so this cannot happen, but no assertion checks the
-  bound of two.
+  an unsent entry hold a line to two entries, so this cannot happen. The bound rests on those rules
+  of the tag pipeline, not on the WBB itself. The WBB asserts it (``a_two_entries_per_line``), and
+  asserts that no line has two writes sent and unanswered, both in its entry states
+  (``a_one_sent_per_line``) and at its AW and B channels (``a_one_write_per_line``). No test
+  drives three entries of one line at the slice's ports.
 - The maintenance engine keeps one op in flight, so a walk takes at least five cycles a set, about
   10,000 cycles for the whole slice at full size.
 - At the 256-set size, Verilator ``-Wall`` warns of unused upper bits of the bank RAM address in

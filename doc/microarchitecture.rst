@@ -207,6 +207,14 @@ also on sent entries. Entries drain oldest first, and an entry whose line alread
 waits for that write's B. The entry is read from its RAM in the cycle of a read hit, so a later merge
 cannot change the bytes that were returned.
 
+T3's command reaches the WBB late in the cycle, so the WBB prepares what it can without it. The
+next state of every entry is worked out for each way the command can act on it, and the command
+only selects among the results. The free mask, which starts the paths into T3, is registered from
+the next states. The line and partition of every free entry are written in every cycle whether it
+is taken or not, so the line of a free entry means nothing, and every reader looks only at entries
+that are not free. The hold of an entry for the maintenance walk is settled from registers and the
+write response, and an allocation in the same cycle only blocks it at the last gate.
+
 RAMs
 ----
 

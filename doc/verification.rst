@@ -157,7 +157,9 @@ from the same seeded order, and this count brought rows into the changed units: 
 (m45), the WBB (m46), the maintenance engine (m51 to m53), the tag pipeline's maintenance stage
 (m41) and the read tracker (m48). The WBB's held flag for the walk then went back to the held
 register alone, which took the line of m49 away, so m49 was retired and ``draw.sh 1`` added m54 in
-the read tracker. m02 was the only waived row, and its waiver went with it.
+the read tracker. m02 was the only waived row, and its waiver went with it. When the WBB came to
+write the age row and column of every free entry instead of only the lowest free one and the held
+one, the line of m46 left the RTL and m46 was retired.
 
 Where the test named at the draw never reaches the changed line, the row names the test that does
 and that kills it: m11 (``test_review.test_dr4_victim_with_bank_contention``), m29

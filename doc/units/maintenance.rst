@@ -118,7 +118,7 @@ Ports
 Assertions
 ~~~~~~~~~~
 
-The engine checks that a start comes only while it is idle and names a kind and a legal scope, that an op is offered only while busy, after the start gate has emptied and with no fill wait left, that an op is held until granted (its ways may only shrink meanwhile), that a grant only meets an offered op and a done only an op in flight, that the record only shrinks between the visits of a set and holds every way waited for, and that sets are visited in ascending order with every way at a first visit, a first visit at every new set and at most one way for a line command. It also checks that the keep flag is up for a busy clean or flush and that completion is reported once. The tag pipeline checks that the remaining mask lies within the ways sent, that a write-back takes the held entry or a free entry within both limits, and that a refused op sends no command. The WBB checks that only a walk write-back takes the held entry, that no other allocation takes it, that the walk never holds more than four entries and that no partition holds more than 12. The register file checks that a start is passed on only while the engine is idle and the init walk is done.
+The engine checks that a start comes only while it is idle and names a kind and a legal scope, that an op is offered only while busy, after the start gate has emptied and with no fill wait left, that an op is held until granted (its ways may only shrink meanwhile), that a grant only meets an offered op and a done only an op in flight, that the record only shrinks between the visits of a set and holds every way waited for, and that sets are visited in ascending order with every way at a first visit, a first visit at every new set and at most one way for a line command. It also checks that the keep flag is up for a busy clean or flush and that completion is reported once. The tag pipeline checks that the remaining mask lies within the ways sent, that a write-back takes the held entry or a free entry within both limits, and that a refused op sends no command. The WBB checks that only a walk write-back takes the held entry, that no other allocation takes it, that the walk never holds more than four entries and that no partition holds more than 12. It also checks that no line has more than two live entries or two writes in flight, the bound that the keep flag and the overtake rule give. The register file checks that a start is passed on only while the engine is idle and the init walk is done.
 
 Unit test
 ~~~~~~~~~
