@@ -41,5 +41,12 @@ export PRE_DETAIL_PLACE_TCL = $(CRL_RESET_HOOK)
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(CRL_RESET_HOOK)
 export PRE_CTS_TCL = $(CRL_RESET_HOOK)
 
+# Macro pins are reached on M4 from outside, with no via dropped from M5 next to the rails
+export POST_MACRO_PLACE_TCL = $(CRL_ROOT)/syn/macro_pin_blockage.tcl
+
+# The port delays count from the clock tree once it is built, and the step's repair follows
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(CRL_ROOT)/syn/io_latency.tcl
+
 # Timing of each corner for the results table
 export POST_FINAL_REPORT_TCL = $(CRL_ROOT)/syn/corner_report.tcl
