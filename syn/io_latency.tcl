@@ -8,30 +8,28 @@
 # pin, at each corner. The flow's own repair of this step is skipped (SKIP_CTS_REPAIR_TIMING)
 # and runs here instead, after the change.
 
-set crl_sdc_file [file join [file dirname [info script]] crl_llc_slice.sdc]
+set ::crl_sdc_file [file join [file dirname [info script]] crl_llc_slice.sdc]
 
+# The macros are clocked early on taps of their own, so only flops count
 proc crl_earliest_clock_pin {} {
-  set report [file join $::env(REPORTS_DIR) 4_cts_latency.rpt]
-  report_clock_latency > $report
-  set channel [open $report]
-  set text [read $channel]
-  close $channel
-
-  # The min column starts near the left margin, the max column further in
   set best_pin ""
-  set best_latency ""
-  foreach line [split $text \n] {
-    if {[regexp {^\s{0,4}(-?[0-9.]+)\s+network latency (\S+)} $line -> latency pin]} {
-      if {$best_latency eq "" || $latency < $best_latency} {
-        set best_latency $latency
-        set best_pin $pin
-      }
+  set best_arrival ""
+  foreach pin [all_registers -clock_pins] {
+    set cell [get_cells -of_objects $pin]
+    if {![string match *_ASAP7_* [get_property $cell ref_name]]} {
+      continue
+    }
+    set arrival [get_property $pin arrival_min_rise]
+    if {$best_arrival eq "" || $arrival < $best_arrival} {
+      set best_arrival $arrival
+      set best_pin [get_full_name $pin]
     }
   }
   if {$best_pin eq ""} {
-    error "no clock latency found in $report"
+    error "no flop clock pin found"
   }
-  puts "Earliest clock pin $best_pin, $best_latency ps"
+  report_clock_latency > [file join $::env(REPORTS_DIR) 4_cts_latency.rpt]
+  puts [format "Earliest flop clock pin %s, %.1f ps" $best_pin $best_arrival]
   return $best_pin
 }
 
