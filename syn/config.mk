@@ -23,10 +23,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan. The macros take about three quarters of the synthesized area. A larger core
-# (35%, density 0.45, 4 um halo) left the router fewer faults but lost the setup margin and
-# missed hold. Most faults sit at the macros' M4 pin edges beside supply wires, which neither
-# setting clears.
+# Floorplan. The macros take about three quarters of the synthesized area. With the two hooks
+# below, 45% and a density of 0.60 route with no DRC violation and keep over 500 ps of setup
+# margin (make pnr). A larger core (35%, density 0.45, 4 um halo), tried before the hooks, left
+# fewer faults than this floorplan did then but lost setup margin and missed hold.
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

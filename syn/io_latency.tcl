@@ -3,7 +3,7 @@
 # The SDC times the ports against the ideal clock, while the registers behind them see several
 # hundred ps of tree latency, so every input path looked like a hold miss of about that latency
 # and was padded with chains of buffers. The neighbours of the slice hang on the same tile clock
-# tree, and we budget their flops to be clocked no earlier than the earliest clock pin of the
+# tree, and we budget their flops to be clocked no earlier than the earliest flop clock pin of the
 # slice. So once the tree is built, every port delay of the SDC is set again relative to that
 # pin, at each corner. The flow's own repair of this step is skipped (SKIP_CTS_REPAIR_TIMING)
 # and runs here instead, after the change.
