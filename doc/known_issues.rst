@@ -39,17 +39,6 @@ Missed targets
        ingress issue choice, the tag array's init-done fan-out, the MSHR permits, the bank result
        queue's ready, the APB write merge and the engine's way record. The Synthesis document has
        the figures per unit.
-   * - Layout at the layout size (``make pnr``)
-     - Three runs, none closed. On the release RTL but one change (the alone-mode grant): after
-       global routing setup +1.1 ps at WC and hold -7.45 ps at BC, then 3,953 router faults left
-       after four rounds and unrouted nets, 20 minutes on four threads. Earlier RTL: 5,664 and
-       4,247 router faults, setup +62 ps and +3 ps, hold +0.05 ps and -3.6 ps. ``make pnr``
-     - The faults cluster at the M4 pin edges of the ``fakeregfile`` macros beside supply wires,
-       and where global routing already overflowed. The ports are timed against the ideal clock
-       while the registers see 342 to 892 ps of clock tree latency, so hold repair puts 55,000 to
-       89,000 buffers on the input paths, which crowd the routing. Neither timing the ports from the
-       clock tree latency nor keeping supply stripes off the macro pin edges has been tried. The
-       Synthesis document, under Layout, has the runs.
 
 Features not complete
 ---------------------
@@ -61,13 +50,12 @@ Features not complete
    * - feature
      - state
    * - Layout (``make pnr``)
-     - Placed and globally routed, but the detailed router leaves thousands of faults and unrouted
-       nets, so there is no timing after routing and no routed netlist of the release RTL. The
-       equivalence check (``make equivalence``) and the gate-level run of a routed netlist
-       (``make gate``) passed on the routed netlist of an earlier RTL, before the bounded walk,
-       the registered readies and the timing changes. The release RTL's synthesized netlist is
-       proved equal to the RTL (``make equivalence`` with ``EQUIV_NETLIST`` set to it) and passes
-       the gate-level run (``make gate-synth``).
+     - Only the layout size (256 sets, 16 MSHRs) goes through place and route. On the release RTL
+       it closes with no router DRC violation, no unrouted net, setup +569 ps at WC and hold
+       +17 ps at BC (``make pnr``, 25 minutes on four threads). The full size, with 377 macros,
+       has not been laid out.
+       The routed netlist is proved equal to the RTL (``make equivalence``) and passes both
+       gate-level tests (``make gate``).
 
 Verification gaps
 -----------------
@@ -155,5 +143,11 @@ Design weaknesses
   bound of two.
 - The maintenance engine keeps one op in flight, so a walk takes at least five cycles a set, about
   10,000 cycles for the whole slice at full size.
+- The layout times the ports from the earliest flop clock pin of the slice (344 ps after the clock
+  root in ``make pnr``), not from the ideal clock. This is a budget for the tile: a neighbour that
+  the tile's clock tree reaches earlier loses the difference in hold margin on the inputs and in
+  setup margin on the outputs. Timed from the ideal clock, every input path missed hold by the
+  tree latency, and the hold buffers put on them crowded the routing. The Synthesis document,
+  under Layout, has the reasoning.
 - At the 256-set size, Verilator ``-Wall`` warns of unused upper bits of the bank RAM address in
   ``crl_bank``. ``make lint`` covers the two shipped builds, which are clean.

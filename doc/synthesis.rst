@@ -379,79 +379,159 @@ corner, so the macros have the same timing at both. ``syn/corner_report.tcl`` ru
 the flow and writes the slack of each corner, the counts, the areas and the number of unrouted
 nets to ``6_summary.rpt``, which the table script reads together with the router's DRC report.
 
+Two hooks of ours change the stock flow.
+
+* ``syn/macro_pin_blockage.tcl`` runs after macro placement and puts an M5 routing blockage over
+  the row of signal pins on every macro edge, 80 nm to each side of the pins. The macro pins are
+  short M4 stubs at the edge, and the macros' own M4 supply rails start 24 nm inside them. A via
+  dropped from M5 onto a pin has an M4 pad that reaches past the pin into the spacing of the
+  rails, which is where most router faults of the earlier runs were. With M5 blocked there, the
+  router reaches the pins on M4 from outside the macro.
+* ``syn/io_latency.tcl`` runs once the clock tree is built. It finds the flop clock pin with the
+  earliest clock arrival and sets every port delay of the SDC again, with the SDC's own values,
+  relative to the clock at that pin (``set_input_delay`` and ``set_output_delay`` with
+  ``-reference_pin``). At each corner the ports then count from that pin's tree latency instead
+  of from the ideal clock edge. The flow's timing repair of the clock tree step is switched off
+  (``SKIP_CTS_REPAIR_TIMING``) and runs in the hook after the change.
+
+The second hook is a budget for the tile. The neighbours of the slice hang on the same tile clock
+tree, and we assume that their flops are clocked no earlier than the earliest flop of the slice
+(the hook found it 344 ps after the clock root in the fourth run). If the tile clocks a neighbour
+earlier, the input paths lose that difference in hold margin and the output paths in setup
+margin. Macros are left out of the search because the clock tree gives them early taps of their
+own (182 ps for the earliest macro clock pin in the same run's latency report). With the ideal
+clock at the ports, every input path missed hold by about the tree latency, and the hold repair
+padded the inputs with chains of buffers (more than twelve ``BUFx4`` on ``i_m_rdata[382]`` in the
+second run), which crowded the routing.
+
 Results
 ~~~~~~~
 
-The layout does not close. Two settings were tried on an earlier RTL (before the bounded
-maintenance walk, the registered readies and the last timing changes). After global routing the
-first run met setup and hold at both corners, and the second missed hold by 3.6 ps on six
-endpoints. In both runs the detailed router left thousands of spacing faults, so neither run
-reached the final report and its table. A third run, with the settings of the first, was made on
-the release RTL but its last change (the alone mode of the tag pipeline's grant). After global
-routing it met setup at WC by 1.1 ps (total 0 ps) and missed hold at BC by 7.45 ps, on an input
-path from ``i_m_rdata``. The detailed router then left 3,953 faults after four rounds and stopped
-with unrouted nets, after 1,214 s on four threads. The figures below are from the flow's reports
-of each ``make pnr`` run (``5_global_route.rpt`` for timing after global routing,
-``5_route_drc.rpt`` and the router's log for the faults).
+The layout closes on the release RTL. The fifth run, one ``make pnr`` from a clean build folder
+with the settings now in ``syn/config.mk``, routes with no DRC violation and no unrouted net, and
+meets setup and hold at both corners. The fourth run had the same settings and results but
+stopped once at the clock tree step on a fault in the new hook and was resumed from there after
+the fix. The first three runs had neither hook. The first two were on an earlier RTL (before the
+bounded maintenance walk, the registered readies and the last timing changes), and the third on
+the release RTL but its last change (the alone mode of the tag pipeline's grant). The figures
+after global routing are from ``5_global_route.rpt`` and the logs of each ``make pnr`` run, the
+router faults from ``5_route_drc.rpt`` and the router's log, and the final slacks and counts from
+``6_summary.rpt`` through ``make pnr-table``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 27 27
+   :widths: 25 15 15 15 15 15
 
    * - Figure (``make pnr``)
      - First run
      - Second run
+     - Third run
+     - Fourth run
+     - Fifth run
+   * - RTL
+     - earlier
+     - earlier
+     - release but one change
+     - release
+     - release
    * - Core utilization, placement density, macro halo
      - 45%, 0.60, 2 um
      - 35%, 0.45, 4 um
-   * - Die (um)
-     - 600.6 x 600.6
-     - 680.5 x 680.5
-   * - Cell area and utilization after routing
-     - 170,199 um2, 48%
-     - 175,117 um2, 38%
-   * - Standard cells and macros in the routed netlist
-     - 415,842 and 143
-     - 455,250 and 143
+     - 45%, 0.60, 2 um
+     - 45%, 0.60, 2 um
+     - 45%, 0.60, 2 um
+   * - M5 blockage on macro pin edges, ports from the earliest flop clock pin
+     - no
+     - no
+     - no
+     - yes
+     - yes
+   * - Cell and macro area after global routing, utilization
+     - 170,199 um2, 48% (after routing)
+     - 175,117 um2, 38% (after routing)
+     - 176,668 um2, 49%
+     - 169,747 um2, 47%
+     - 169,747 um2, 47%
    * - Hold buffers (clock tree step and global routing)
      - 51,233 and 3,664
      - 82,066 and 6,487
-   * - Clock tree latency and skew
-     - 342 to 721 ps, 379 ps
-     - 509 to 892 ps, 383 ps
+     - 71,960 and 1,509
+     - 608 and 12,185
+     - 608 and 12,185
+   * - Global routing overflow after timing repair (tracks)
+     - 1,187
+     - not recorded
+     - 2,038
+     - 969
+     - 969
    * - Setup worst slack at WC after global routing
      - +62 ps, total 0 ps
      - +3 ps, total 0 ps
-   * - Hold worst slack at BC after global routing
+     - +1.1 ps, total 0 ps
+     - +572 ps, total 0 ps
+     - +572 ps, total 0 ps
+   * - Hold worst slack after global routing
      - +0.05 ps, no failing endpoint
      - -3.6 ps, 6 failing endpoints
+     - -7.45 ps at BC (from ``i_m_rdata``)
+     - +13 ps
+     - +13 ps
    * - Router DRC violations left
-     - 5,664 (1,702 at the lowest), the router stopped after 8 rounds because the count no
-       longer fell
-     - 4,247, the router stopped after 4 rounds because the count no longer fell
-   * - Setup and hold after routing, unrouted nets
-     - not reached, extraction refuses the layout on 240 shorts
-     - not reached, extraction refuses the layout on 588 shorts
-   * - Run time (4 threads), up to the failed final report
-     - 43 min (22 min up to global routing, 21 min for the rest)
+     - 5,664 after 8 rounds
+     - 4,247 after 4 rounds
+     - 3,953 after 4 rounds
+     - 0 after 6 rounds
+     - 0 after 6 rounds
+   * - Unrouted nets
+     - not reached
+     - not reached
+     - some, the router stopped
+     - 0
+     - 0
+   * - Setup worst slack after routing, WC and BC (total 0 ps in both)
+     - not reached
+     - not reached
+     - not reached
+     - +569 ps and +710 ps
+     - +569 ps and +710 ps
+   * - Hold worst slack after routing, BC and WC
+     - not reached
+     - not reached
+     - not reached
+     - +17 ps and +29 ps
+     - +17 ps and +29 ps
+   * - Standard cells (without fillers and taps) and macros after routing
+     - 415,842 and 143 (with taps)
+     - 455,250 and 143 (with taps)
+     - not reached
+     - 393,688 and 143
+     - 393,688 and 143
+   * - Run time (4 threads)
+     - 43 min
      - 18 min
+     - 20 min, up to the failed router step
+     - 25 min 8 s (6 min 32 s up to the hook fault, 18 min 36 s resumed)
+     - 44 min 33 s, on a machine loaded about four times over, at low priority from the clock
+       tree step on
 
-``syn/config.mk`` keeps the settings of the first run. The second run left fewer faults, but
-neither comes near zero, and the first kept 59 ps more setup slack and met hold. Most faults are
-M4 spacing, end-of-line and short faults, and more than half of them involve a supply net. The
-largest clusters are at the pin edges of ``fakeregfile`` macros, whose signal and supply pins are
-all on M4 (for example 33 faults along the pin edge of one ``fakeregfile_128x64`` at x = 62.6 um
-in the second run). Global routing already overflowed (346 after design repair and 1,187 after
-timing repair in the first run).
+The fifth run gave the same routed netlist as the fourth, bit for bit, so the equivalence and
+gate-level results below, which were run on the fourth run's netlist, hold for it too.
 
-The port timing adds to the load. The ports are timed against the ideal clock with a minimum
-input delay of 40 ps, while the registers behind them see 342 to 892 ps of tree latency, so every
-input path misses hold by about that latency. The flow pads them with chains of hold buffers (for
-example more than twelve ``BUFx4`` on ``i_m_rdata[382]`` in the second run), which adds 55,000 to
-89,000 cells to place and route. The neighbours of the slice sit on the same clock tree, so the
-port delays should count from the tree's latency. Neither that change to the constraints nor a
-macro grid that keeps the supply stripes off the pin edges has been tried. No RTL path misses
-setup after global routing.
+In the first three runs most router faults were M4 spacing, end-of-line and corner faults
+between the router's shapes at the macro pins and the macros' supply rails (2,455 of the 3,953 in
+the third run, and another 1,000 against the macros' obstruction), with the largest clusters
+along the pin edges of the ``fakeregfile`` macros. A larger core (second run) did not clear
+them. With M5 blocked over the pin edges, the router's first round in the fourth run left 34,316
+faults and the sixth round none.
+
+Timing the ports from the tree cut the hold buffers of the clock tree step from 71,960 to 608.
+Global routing still adds 12,185, once the clock wires are timed from their global routes (the
+worst hold slack before that repair was -71 ps, into ``buffer_wr_strb_r`` of the MSHR file). The
+setup margin grew from +1.1 ps to +572 ps. The worst setup path of the third run, from
+``i_rst_n`` to ``o_apb_pready``, carried 17 hold buffers (about 400 ps), which the reset input's
+hold miss against the ideal clock had called for. In the fifth run the worst setup path goes from
+``i_apb_paddr`` into the APB write merge, and the worst hold path from a data bank's write-data
+register into a data macro.
 
 Equivalence
 ~~~~~~~~~~~
@@ -472,6 +552,12 @@ fails the target.
      - Result
      - Run time
      - Notes
+   * - Routed, fourth run (release RTL)
+     - equivalent (exit 0)
+     - 22 min 16 s
+     - 143 macros compared at their pins, registers free, on 3 threads while the machine was
+       loaded about four times over, run on a copy of the netlist
+       (``EQUIV_NETLIST=build/pnr_run1/6_final.v``)
    * - Routed, second run (earlier RTL)
      - equivalent (exit 0)
      - 4 min 17 s
@@ -528,6 +614,11 @@ offer even while its valid was low, so unknown fields made both ready outputs un
      - pass
      - pass
      - 9 min 26 s
+   * - ``make gate``, routed netlist of the fourth run (release RTL)
+     - pass
+     - pass
+     - 35 min 50 s (7,711 ns of simulated time) while the machine was loaded about four times
+       over, run on a copy of the netlist (``PNR_RESULTS=build/pnr_run1``)
    * - ``make gate``, routed netlist of the second run (earlier RTL)
      - pass
      - fail
@@ -540,5 +631,4 @@ offer even while its valid was low, so unknown fields made both ready outputs un
 On the earlier RTL the check of every output failed on six payload outputs (``s_axi_bid``,
 ``s_axi_bresp``, ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_wdata`` and ``m_axi_wstrb``), which came
 from registers that no reset cleared. Those registers are reset in the release RTL, and its
-synthesized netlist passes both tests. There is no routed netlist of the release RTL, because its
-layout stops in detailed routing, so ``make gate`` has not been run on it.
+synthesized and routed netlists pass both tests.

@@ -31,8 +31,8 @@ all on one clock at a target of 425 MHz in ASAP7.
 ## Release 1.0
 
 This is release 1.0 of the slice. Every feature below is in the RTL and tested at the top level, and
-the VERSION register reads 0x0001_0000. The streaming-miss rate, setup timing at 425 MHz and the
-layout miss their targets. These misses, the verification gaps and the known design weaknesses are
+the VERSION register reads 0x0001_0000. The streaming-miss rate and setup timing at 425 MHz
+miss their targets. These misses, the verification gaps and the known design weaknesses are
 listed in the Known issues document.
 
 ## Features
@@ -76,7 +76,7 @@ listed in the Known issues document.
 | prefetch level of a low-accuracy core | minimum within two intervals | minimum 1.41 intervals after the accuracy fell | `make test` |
 | worst setup slack at 425 MHz, full size, slow corner | 0 ps or better | -232 ps, total -23,179 ps (missed; best run -109 ps) | `make synth` |
 | worst setup slack at 425 MHz, layout size, slow corner | 0 ps or better | -143 ps, total -38,108 ps (missed; best run +6 ps) | `make synth-small` |
-| layout at the layout size: routed, no DRC fault, setup and hold met at both corners | all met | not closed: 3,953 router faults left and unrouted nets; after global routing setup +1.1 ps (WC), hold -7.45 ps (BC); 20 min on 4 threads | `make pnr` |
+| layout at the layout size: routed, no DRC fault, setup and hold met at both corners | all met | met on the release RTL: 0 router DRC violations, 0 unrouted nets, setup +569 ps (WC), hold +17 ps (BC); 44 min on 4 threads on a loaded machine (25 min in the run before); the routed netlist is proved equal to the RTL (`make equivalence`) and passes both gate-level tests (`make gate`) | `make pnr` |
 | synthesized netlist of the layout size equal to the RTL | proved | equivalent, 3 min 36 s | `make equivalence` with `EQUIV_NETLIST` set to the `make synth-small` netlist |
 | synthesized netlist from unknown values: outputs known after reset, traffic test | pass | pass, 9 min 26 s | `make gate-synth` |
 | line and branch coverage | at least 90% | 99.8% of lines, 99.3% of branch arms, every cover-point bin hit or excluded | `make coverage` |
@@ -84,9 +84,8 @@ listed in the Known issues document.
 | CI run on a clean clone | about half an hour | 17 min 58 s (1,078 s) on 8 cores | `.ci/run` |
 
 The layout runs the whole slice at the reduced size of 256 sets and 16 MSHRs with every feature in
-(about 340,000 cells after synthesis), from the same RTL, file lists and SDC as `make synth`. Its
-figures are from the release RTL but its last change, a one-gate change of the tag pipeline's grant. The synthesis, equivalence, gate-level and isolation figures are from the
-release RTL.
+(about 340,000 cells after synthesis), from the same RTL, file lists and SDC as `make synth`, with the port delays counted from the
+earliest flop's clock once the clock tree is built. The layout, synthesis, equivalence, gate-level and isolation figures are from the release RTL.
 
 The misses are explained in the Known issues document, with every other open point.
 
