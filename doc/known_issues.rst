@@ -52,10 +52,9 @@ Features not complete
    * - Layout (``make pnr``)
      - Only the layout size (256 sets, 16 MSHRs) goes through place and route. On the release RTL
        it closes with no router DRC violation, no unrouted net, setup +569 ps at WC and hold
-       +17 ps at BC (``make pnr``, 25 minutes on four threads). The full size, with 377 macros,
-       has not been laid out.
-       The routed netlist is proved equal to the RTL (``make equivalence``) and passes both
-       gate-level tests (``make gate``).
+       +17 ps at BC (``make pnr``, 25 to 45 minutes on four threads). Its routed netlist is proved
+       equal to the RTL (``make equivalence``) and passes both gate-level tests (``make gate``).
+       The full size, with 377 macros, has not been laid out.
 
 Verification gaps
 -----------------

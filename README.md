@@ -31,8 +31,8 @@ all on one clock at a target of 425 MHz in ASAP7.
 ## Release 1.0
 
 This is release 1.0 of the slice. Every feature below is in the RTL and tested at the top level, and
-the VERSION register reads 0x0001_0000. The streaming-miss rate and setup timing at 425 MHz
-miss their targets. These misses, the verification gaps and the known design weaknesses are
+the VERSION register reads 0x0001_0000. The streaming-miss rate and setup timing at 425 MHz miss
+their targets. These misses, the verification gaps and the known design weaknesses are
 listed in the Known issues document.
 
 ## Features
@@ -84,8 +84,9 @@ listed in the Known issues document.
 | CI run on a clean clone | about half an hour | 17 min 58 s (1,078 s) on 8 cores | `.ci/run` |
 
 The layout runs the whole slice at the reduced size of 256 sets and 16 MSHRs with every feature in
-(about 340,000 cells after synthesis), from the same RTL, file lists and SDC as `make synth`, with the port delays counted from the
-earliest flop's clock once the clock tree is built. The layout, synthesis, equivalence, gate-level and isolation figures are from the release RTL.
+(about 340,000 cells after synthesis), from the same RTL, file lists and SDC as `make synth`,
+with the port delays counted from the earliest flop's clock once the clock tree is built. The
+layout, synthesis, equivalence, gate-level and isolation figures are from the release RTL.
 
 The misses are explained in the Known issues document, with every other open point.
 
