@@ -383,10 +383,10 @@ Two hooks of ours change the stock flow.
 
 * ``syn/macro_pin_blockage.tcl`` runs after macro placement and puts an M5 routing blockage over
   the row of signal pins on every macro edge, 80 nm to each side of the pins. The macro pins are
-  short M4 stubs at the edge, and the macros' own M4 supply rails start 24 nm inside them. A via
-  dropped from M5 onto a pin has an M4 pad that reaches past the pin into the spacing of the
-  rails, which is where most router faults of the earlier runs were. With M5 blocked there, the
-  router reaches the pins on M4 from outside the macro.
+  short M4 stubs at the edge, and the macros' own M4 supply rails start only 24 to 72 nm past
+  the pins' inner ends. A via dropped from M5 onto a pin has an M4 pad that reaches past the pin
+  into the spacing of the rails, which is where most router faults of the earlier runs were.
+  With M5 blocked there, the router reaches the pins on M4 from outside the macro.
 * ``syn/io_latency.tcl`` runs once the clock tree is built. It finds the flop clock pin with the
   earliest clock arrival and sets every port delay of the SDC again, with the SDC's own values,
   relative to the clock at that pin (``set_input_delay`` and ``set_output_delay`` with

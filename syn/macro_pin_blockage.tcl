@@ -1,9 +1,10 @@
 # M5 blockage over the macro pin edges
 
 # The macros' signal pins are short M4 stubs at one edge, and the macros' own M4 supply rails
-# start 24 nm inside them. A via dropped from M5 onto a pin has an M4 pad that reaches past the
-# pin towards the rails and breaks their spacing rules. We block M5 over the row of pins of
-# every macro edge, so the router reaches the pins on M4 from outside the macro.
+# start only 24 to 72 nm past the pins' inner ends. A via dropped from M5 onto a pin has an M4
+# pad that reaches past the pin towards the rails and breaks their spacing rules. We block M5
+# over the row of pins of every macro edge, so the router reaches the pins on M4 from outside
+# the macro.
 
 set crl_pin_layer M4
 set crl_blocked_layer M5
