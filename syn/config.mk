@@ -23,10 +23,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan. The macros take about three quarters of the synthesized area. A larger core
-# (35%, density 0.45, 4 um halo) left the router fewer faults but lost the setup margin and
-# missed hold. Most faults sit at the macros' M4 pin edges beside supply wires, which neither
-# setting clears.
+# Floorplan. The macros take about three quarters of the synthesized area. With the two hooks
+# below, 45% and a density of 0.60 route with no DRC violation and keep over 500 ps of setup
+# margin (make pnr). A larger core (35%, density 0.45, 4 um halo), tried before the hooks, left
+# fewer faults than this floorplan did then but lost setup margin and missed hold.
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
@@ -40,6 +40,13 @@ export PRE_RESIZE_TCL = $(CRL_RESET_HOOK)
 export PRE_DETAIL_PLACE_TCL = $(CRL_RESET_HOOK)
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(CRL_RESET_HOOK)
 export PRE_CTS_TCL = $(CRL_RESET_HOOK)
+
+# Macro pins are reached on M4 from outside, with no via dropped from M5 next to the rails
+export POST_MACRO_PLACE_TCL = $(CRL_ROOT)/syn/macro_pin_blockage.tcl
+
+# The port delays count from the clock tree once it is built, and the step's repair follows
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(CRL_ROOT)/syn/io_latency.tcl
 
 # Timing of each corner for the results table
 export POST_FINAL_REPORT_TCL = $(CRL_ROOT)/syn/corner_report.tcl
