@@ -319,6 +319,8 @@ module crl_bank
   logic                          complete;
   logic                          hold_push;
   logic                          hold_pop;
+  logic         [    HOLD_W-1:0] hold_count_done;
+  logic         [    HOLD_W-1:0] hold_count_wait;
 
   always_comb begin
     fresh             = result_out_r;
@@ -358,7 +360,9 @@ module crl_bank
     o_rdata.data      = front.data;
   end
 
-  // Completion sits in its own block, so the simulator sees no loop through the ready inputs
+  // Completion sits in its own block, so the simulator sees no loop through the ready inputs.
+  // The WBB's victim ready comes late from the T3 command, so the next count is worked out
+  // for a completed and a waiting front line, and completion only selects.
   always_comb begin
     victim_done = !o_victim_valid || i_victim_ready;
     read_done   = !o_rdata_valid || i_rdata_ready;
@@ -366,6 +370,9 @@ module crl_bank
 
     hold_pop    = hold_any && complete;
     hold_push   = result_valid_r && (hold_any || !complete);
+
+    hold_count_done = hold_any ? hold_count_r + HOLD_W'(result_valid_r) - 1'b1 : '0;
+    hold_count_wait = hold_count_r + HOLD_W'(result_valid_r);
   end
 
   // A line shown straight from the RAM keeps what it already sent when it moves to the queue.
@@ -380,18 +387,24 @@ module crl_bank
       hold_line_pick_r   <= HOLD_DEPTH'(1);
       o_marker_valid     <= 1'b0;
     end else begin
-      hold_count_r <= hold_count_r + HOLD_W'(hold_push) - HOLD_W'(hold_pop);
-      hold_line_r  <= (hold_count_r + HOLD_W'(hold_push) - HOLD_W'(hold_pop)) != '0;
+      hold_count_r <= complete ? hold_count_done : hold_count_wait;
+      hold_line_r  <= complete ? hold_count_done != '0 : hold_count_wait != '0;
       if (hold_pop) begin
         hold_read_r <= hold_next(hold_read_r);
         hold_line_pick_r <= {hold_line_pick_r[HOLD_DEPTH-2:0], hold_line_pick_r[HOLD_DEPTH-1]};
       end
       if (hold_push) hold_write_r <= hold_next(hold_write_r);
-      if (hold_any && !complete) begin
-        if (o_victim_valid && i_victim_ready) hold_victim_sent_r[hold_read_r] <= 1'b1;
-        if (o_rdata_valid && i_rdata_ready) hold_read_sent_r[hold_read_r] <= 1'b1;
+
+      // The flags do not wait for completion, so the ready inputs reach them at the last gate.
+      // A front entry that completes leaves the queue, and an entry written without a push is
+      // outside it, so neither flag is read before the entry is pushed again.
+      if (hold_any) begin
+        hold_victim_sent_r[hold_read_r] <= hold_victim_sent_r[hold_read_r] ||
+            (o_victim_valid && i_victim_ready);
+        hold_read_sent_r[hold_read_r] <= hold_read_sent_r[hold_read_r] ||
+            (o_rdata_valid && i_rdata_ready);
       end
-      if (hold_push) begin
+      if (result_valid_r) begin
         hold_victim_sent_r[hold_write_r] <= !hold_any && o_victim_valid && i_victim_ready;
         hold_read_sent_r[hold_write_r]   <= !hold_any && o_rdata_valid && i_rdata_ready;
       end
@@ -422,6 +435,10 @@ module crl_bank
   a_hold_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       result_valid_r |-> hold_count_r < HOLD_W'(HOLD_DEPTH));
+  a_hold_count_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> hold_count_r == $past(
+      hold_count_r + HOLD_W'(hold_push) - HOLD_W'(hold_pop)
+  ));
   a_hold_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(hold_push && !hold_pop && hold_count_r == HOLD_W'(HOLD_DEPTH)));

@@ -104,14 +104,19 @@ module crl_data_banks
   always_comb begin
     victim_pick = victim_lock_r ? victim_lock_bank_r : rotate_pick(victim_valid, victim_next_r);
     rdata_pick = rdata_lock_r ? rdata_lock_bank_r : rotate_pick(rdata_valid, rdata_next_r);
-    o_victim_valid = victim_valid[victim_pick];
     o_victim = victim[victim_pick];
-    o_rdata_valid = rdata_valid[rdata_pick];
     o_rdata = rdata[rdata_pick];
     for (int b = 0; b < BANKS; b++) begin
       o_rdata_tracker[b] = rdata[b].tracker;
       o_rdata_picked[b]  = (rdata_pick == BANK_W'(b));
     end
+  end
+
+  // The valid outputs do not wait for the pick. A locked bank keeps its line offered, and
+  // otherwise the pick finds a bank with a line whenever there is one.
+  always_comb begin
+    o_victim_valid = victim_lock_r ? victim_valid[victim_lock_bank_r] : victim_valid != '0;
+    o_rdata_valid  = rdata_lock_r ? rdata_valid[rdata_lock_bank_r] : rdata_valid != '0;
   end
 
   always_comb begin
@@ -155,6 +160,12 @@ module crl_data_banks
       o_rdata_valid && !i_rdata_ready |=> o_rdata_valid && $stable(
       o_rdata
   ));
+  a_victim_valid_picked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_victim_valid == victim_valid[victim_pick]);
+  a_rdata_valid_picked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rdata_valid == rdata_valid[rdata_pick]);
   a_one_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(req_valid));
   a_push_with_space :

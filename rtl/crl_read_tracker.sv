@@ -279,7 +279,9 @@ module crl_read_tracker
 
   // Chain tail of the new ID. At most one entry per ID is valid, not issued and not linked.
   // A new read links even behind a tail that takes the bypass in the same cycle, and gets the
-  // head from the bypass hand-over a cycle later.
+  // head from the bypass hand-over a cycle later. The tail is searched whether or not a read
+  // is allocated, because the allocation comes late from the AR handshake and should meet
+  // the search only at its last gate.
   entry_mask_t tail_hit;
   entry_mask_t tail_link;
   logic        alloc_link;
@@ -288,7 +290,7 @@ module crl_read_tracker
     for (int e = 0; e < ENTRIES; e++) begin
       tail_hit[e] = valid_r[e] && !issued_now[e] && !linked_r[e] && (id_r[e] == i_alloc.id);
     end
-    tail_link  = i_alloc_valid ? tail_hit & ~issued_onehot : '0;
+    tail_link  = tail_hit & ~issued_onehot;
     alloc_link = tail_link != '0;
   end
 
@@ -448,7 +450,7 @@ module crl_read_tracker
       error_r <= (error_r & ~(alloc_onehot | data_onehot | ack_onehot)) |
           (i_alloc.error ? alloc_onehot : '0) | (i_data_error ? data_onehot : '0);
       issued_r <= (issued_now & ~alloc_onehot) | issued_onehot;
-      linked_r <= (linked_r & ~alloc_onehot) | tail_link;
+      linked_r <= (linked_r & ~alloc_onehot) | (i_alloc_valid ? tail_link : '0);
 
       // Single-beat reads start on their last beat, error bursts when one beat is left
       last_r <= (last_r & ~alloc_onehot) |

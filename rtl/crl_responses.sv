@@ -53,45 +53,71 @@ module crl_responses
   // Source pick
   logic       [SOURCES-1:0] source_valid;
   logic       [SOURCES-1:0] source_upper_r;
+  logic       [SOURCES-1:0] source_upper_nxt;
   logic       [SOURCES-1:0] source_first;
   logic       [SOURCES-1:0] source_first_upper;
   logic       [SOURCES-1:0] source_grant;
+  logic       [SOURCES-1:0] source_wait;
+  logic                     bank_ready_r;
+  logic                     bank_take;
   read_data_t               source_data        [SOURCES];
   read_data_t               arrival;
   logic                     arrival_valid;
 
-  assign source_valid   = {i_wbb_valid, i_fill_valid, i_bank_valid};
+  assign source_valid = {i_wbb_valid, i_fill_valid, i_bank_valid};
   assign source_data[0] = i_bank;
   assign source_data[1] = i_fill;
   assign source_data[2] = i_wbb;
 
-  // Round robin, with source_upper_r marking the sources after the last one taken
+  // The bank's ready is a register, so the late fill and WBB valids never reach the result
+  // queues of the banks. It drops only for a fill or WBB line that waited a cycle and comes
+  // before the bank in the round robin, and such a line is then taken. A line that has just
+  // arrived loses to a bank line in that cycle and takes its turn in the next.
+  assign bank_take = i_bank_valid && bank_ready_r;
+
+  // Round robin among the fill slots and the WBB, with source_upper_r marking the sources
+  // after the last one taken. The bank comes first in the order, so it is never marked.
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
-      source_first[s] = source_valid[s] && ((source_valid & SOURCES'((1 << s) - 1)) == '0);
-      source_first_upper[s] = source_valid[s] && source_upper_r[s] &&
-          ((source_valid & source_upper_r & SOURCES'((1 << s) - 1)) == '0);
+      source_first[s] = (s != 0) && source_valid[s]
+          && ((source_valid & SOURCES'((1 << s) - 2)) == '0);
+      source_first_upper[s] = (s != 0) && source_valid[s] && source_upper_r[s]
+          && ((source_valid & source_upper_r & SOURCES'((1 << s) - 2)) == '0);
     end
-    source_grant = ((source_valid & source_upper_r) != '0) ? source_first_upper : source_first;
-    arrival_valid = |source_valid;
+    if (bank_take) begin
+      source_grant = SOURCES'(1);
+    end else if ((source_valid & source_upper_r) != '0) begin
+      source_grant = source_first_upper;
+    end else begin
+      source_grant = source_first;
+    end
+    arrival_valid = bank_take || (source_valid[SOURCES-1:1] != '0);
 
     arrival = '0;
     for (int s = 0; s < SOURCES; s++) begin
       arrival |= source_grant[s] ? source_data[s] : '0;
     end
+
+    source_upper_nxt = source_upper_r;
+    if (arrival_valid) begin
+      for (int s = 0; s < SOURCES; s++) begin
+        source_upper_nxt[s] = (source_grant & SOURCES'((1 << s) - 1)) != '0;
+      end
+    end
+    source_wait = source_valid & ~source_grant;
   end
 
-  assign o_bank_ready = source_grant[0];
+  assign o_bank_ready = bank_ready_r;
   assign o_fill_ready = source_grant[1];
   assign o_wbb_ready  = source_grant[2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       source_upper_r <= '0;
-    end else if (arrival_valid) begin
-      for (int s = 0; s < SOURCES; s++) begin
-        source_upper_r[s] <= (source_grant & SOURCES'((1 << s) - 1)) != '0;
-      end
+      bank_ready_r   <= 1'b1;
+    end else begin
+      source_upper_r <= source_upper_nxt;
+      bank_ready_r   <= (source_wait & source_upper_nxt) == '0;
     end
   end
 
@@ -313,8 +339,11 @@ module crl_responses
   ));
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {o_bank_ready, o_fill_ready, o_wbb_ready}
+      {i_bank_valid && o_bank_ready, o_fill_ready, o_wbb_ready}
   ));
+  a_bank_held_for_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_bank_ready |-> o_fill_ready || o_wbb_ready);
   a_bank_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_bank_valid && !o_bank_ready |=> i_bank_valid && $stable(
