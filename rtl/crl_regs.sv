@@ -1,7 +1,8 @@
 // APB4 register file of the slice: configuration, counters, error status and maintenance commands.
 // Every access takes one setup and one access cycle with no wait state. The address is
-// decoded in the setup cycle, where read data and the error response are registered, and a
-// write lands at the end of the access cycle. Statistics events are registered once before
+// decoded in the setup cycle, where read data and the error response are registered. The
+// address, data and strobes are also registered there, and a write is decoded from those
+// copies and lands at the end of the access cycle. Statistics events are registered once before
 // they reach the counters, and every counter has its own incrementer.
 module crl_regs
   import crl_pkg::*;
@@ -154,7 +155,7 @@ module crl_regs
   logic                               addr_valid;
   logic                               addr_writable;
   logic             [     WORD_W-1:0] read_value;
-  logic             [     WORD_W-1:0] merge_value_r;
+  logic             [     WORD_W-1:0] merge_value;
   logic             [     WORD_W-1:0] write_mask;
   logic             [     WORD_W-1:0] write_word;
   logic                               global_write;
@@ -167,18 +168,31 @@ module crl_regs
   logic             [            1:0] count_word;
   logic                               feedback_write;
 
+  // Access phase copies of the setup cycle
+  logic             [ APB_ADDR_W-1:2] access_addr_r;
+  logic             [     WORD_W-1:0] access_wdata_r;
+  logic             [            3:0] access_strb_r;
+  logic             [            2:0] access_region;
+  logic             [            5:0] access_word;
+  logic                               access_maint_sel;
+  part_t                              access_part;
+  logic             [            2:0] access_part_word;
+  logic                               access_feedback_high;
+  logic             [            1:0] access_feedback_block;
+  logic             [            3:0] access_feedback_word;
+
   // APB response
   logic                               setup;
-  logic                               write_access;
+  logic                               write_access_r;
   logic             [     WORD_W-1:0] prdata_r;
   logic                               pslverr_r;
 
   // Configuration registers
-  way_mask_t                          way_mask_r      [      PARTS];
-  occupancy_t                         min_lines_r     [      PARTS];
-  occupancy_t                         max_lines_r     [      PARTS];
-  mshr_idx_t                          mshr_reserve_r  [      PARTS];
-  logic             [   WEIGHT_W-1:0] weight_r        [      PARTS];
+  way_mask_t                          way_mask_r            [      PARTS];
+  occupancy_t                         min_lines_r           [      PARTS];
+  occupancy_t                         max_lines_r           [      PARTS];
+  mshr_idx_t                          mshr_reserve_r        [      PARTS];
+  logic             [   WEIGHT_W-1:0] weight_r              [      PARTS];
   part_t                              stash_part_r;
   logic                               join_enable_r;
   part_t                              join_part_r;
@@ -214,9 +228,9 @@ module crl_regs
   stat_event_t                        stat_r;
   logic             [COUNT_KINDS-1:0] stat_kinds;
   logic                               counter_clear;
-  logic             [    COUNT_W-1:0] count_r         [COUNT_KINDS] [PARTS];
-  logic             [    COUNT_W-1:0] count_next      [COUNT_KINDS] [PARTS];
-  logic             [      PARTS-1:0] count_enable    [COUNT_KINDS];
+  logic             [    COUNT_W-1:0] count_r               [COUNT_KINDS] [PARTS];
+  logic             [    COUNT_W-1:0] count_next            [COUNT_KINDS] [PARTS];
+  logic             [      PARTS-1:0] count_enable          [COUNT_KINDS];
 
   // Address decode
   assign region = i_apb_paddr[11:9];
@@ -366,43 +380,108 @@ module crl_regs
 
   // APB response
   assign setup = i_apb_psel && !i_apb_penable;
-  assign write_access = i_apb_psel && i_apb_penable && i_apb_pwrite && !pslverr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      prdata_r  <= '0;
-      pslverr_r <= 1'b0;
+      prdata_r       <= '0;
+      pslverr_r      <= 1'b0;
+      write_access_r <= 1'b0;
     end else if (setup) begin
-      prdata_r  <= i_apb_pwrite || !addr_valid ? '0 : read_value;
-      pslverr_r <= !addr_valid || (i_apb_pwrite && !addr_writable);
+      prdata_r       <= i_apb_pwrite || !addr_valid ? '0 : read_value;
+      pslverr_r      <= !addr_valid || (i_apb_pwrite && !addr_writable);
+      write_access_r <= i_apb_pwrite && addr_valid && addr_writable;
     end else begin
-      prdata_r  <= '0;
-      pslverr_r <= 1'b0;
+      prdata_r       <= '0;
+      pslverr_r      <= 1'b0;
+      write_access_r <= 1'b0;
     end
   end
 
+  // Write decode
+  // The APB inputs arrive late in the cycle and hold from setup to access, so the access
+  // cycle works from copies taken in the setup cycle. A write is then decoded from registers
+  // only, and so is the maintenance start.
+  always_ff @(posedge i_clk) begin
+    access_addr_r  <= i_apb_paddr[APB_ADDR_W-1:2];
+    access_wdata_r <= i_apb_pwdata;
+    access_strb_r  <= i_apb_pstrb;
+  end
+
+  assign access_region = access_addr_r[11:9];
+  assign access_word = access_addr_r[7:2];
+  assign access_maint_sel = access_addr_r[8];
+  assign access_part = access_addr_r[8:5];
+  assign access_part_word = access_addr_r[4:2];
+  assign access_feedback_high = access_addr_r[8];
+  assign access_feedback_block = access_addr_r[7:6];
+  assign access_feedback_word = access_addr_r[5:2];
+
   // No access completes while the register file is in reset
-  assign o_apb_pready  = i_rst_n;
-  assign o_apb_prdata  = prdata_r;
+  assign o_apb_pready = i_rst_n;
+  assign o_apb_prdata = prdata_r;
   assign o_apb_pslverr = pslverr_r;
 
-  // Write data merged under the byte strobes
-  // The old value is taken in the setup phase, so the write enables of the access phase do
-  // not wait for the read mux. Only APB writes change the merged registers, so the value
-  // cannot move between the two phases.
-  always_ff @(posedge i_clk) begin
-    if (setup) begin
-      merge_value_r <= read_value;
-    end
+  // Write data merged under the byte strobes with the old value of the writable register
+  always_comb begin
+    merge_value = '0;
+    unique case (access_region)
+      REGION_GLOBAL: begin
+        if (access_maint_sel) begin
+          if (access_word == MAINT_TARGET) begin
+            merge_value[MAX_SET_W-1:0] = target_set_r;
+            merge_value[TARGET_WAY_LSB+:WAY_W] = target_way_r;
+            merge_value[TARGET_PART_LSB+:PART_W] = target_part_r;
+          end
+        end else begin
+          unique case (access_word)
+            GLOBAL_STASH: merge_value[PART_W-1:0] = stash_part_r;
+            GLOBAL_JOIN: begin
+              merge_value[0] = join_enable_r;
+              merge_value[4+:PART_W] = join_part_r;
+            end
+            GLOBAL_IRQ_ENABLE: merge_value[IRQ_W-1:0] = irq_enable_r;
+            default: begin
+            end
+          endcase
+        end
+      end
+      REGION_PART_CONFIG: begin
+        unique case (access_part_word)
+          PART_WAY_MASK: merge_value[WAYS-1:0] = way_mask_r[access_part];
+          PART_MIN_LINES: merge_value[OCC_W-1:0] = min_lines_r[access_part];
+          PART_MAX_LINES: merge_value[OCC_W-1:0] = max_lines_r[access_part];
+          PART_MSHR_RESERVE: merge_value[MSHR_W-1:0] = mshr_reserve_r[access_part];
+          PART_WEIGHT: merge_value[WEIGHT_W-1:0] = weight_r[access_part];
+          default: begin
+          end
+        endcase
+      end
+      REGION_FEEDBACK: begin
+        if (!access_feedback_high && access_feedback_block == FEEDBACK_SETTINGS) begin
+          unique case (access_feedback_word)
+            FB_INTERVAL: merge_value = feedback_r.interval;
+            FB_ACCURACY_LOW: merge_value[FEEDBACK_PERCENT_W-1:0] = feedback_r.accuracy_low;
+            FB_ACCURACY_HIGH: merge_value[FEEDBACK_PERCENT_W-1:0] = feedback_r.accuracy_high;
+            FB_LATE_HIGH: merge_value[FEEDBACK_PERCENT_W-1:0] = feedback_r.late_high;
+            FB_POLLUTION_HIGH: merge_value[FEEDBACK_PERCENT_W-1:0] = feedback_r.pollution_high;
+            FB_MIN_LEVEL: merge_value[LEVEL_W-1:0] = feedback_r.min_level;
+            default: begin
+            end
+          endcase
+        end
+      end
+      default: begin
+      end
+    endcase
   end
 
   assign write_mask = {
-    {8{i_apb_pstrb[3]}}, {8{i_apb_pstrb[2]}}, {8{i_apb_pstrb[1]}}, {8{i_apb_pstrb[0]}}
+    {8{access_strb_r[3]}}, {8{access_strb_r[2]}}, {8{access_strb_r[1]}}, {8{access_strb_r[0]}}
   };
-  assign write_word = (merge_value_r & ~write_mask) | (i_apb_pwdata & write_mask);
+  assign write_word = (merge_value & ~write_mask) | (access_wdata_r & write_mask);
 
   // Global registers
-  assign global_write = write_access && region == REGION_GLOBAL && !maint_sel;
+  assign global_write = write_access_r && access_region == REGION_GLOBAL && !access_maint_sel;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -411,22 +490,22 @@ module crl_regs
       join_part_r   <= '0;
       irq_enable_r  <= '0;
     end else if (global_write) begin
-      if (global_word == GLOBAL_STASH) begin
+      if (access_word == GLOBAL_STASH) begin
         stash_part_r <= write_word[PART_W-1:0];
       end
       // The enable bit reads as zero in a build without the join partition
-      if (global_word == GLOBAL_JOIN) begin
+      if (access_word == GLOBAL_JOIN) begin
         join_enable_r <= JOIN_EN && write_word[0];
         join_part_r   <= write_word[4+:PART_W];
       end
-      if (global_word == GLOBAL_IRQ_ENABLE) begin
+      if (access_word == GLOBAL_IRQ_ENABLE) begin
         irq_enable_r <= write_word[IRQ_W-1:0];
       end
     end
   end
 
   // Partition registers
-  assign part_write = write_access && region == REGION_PART_CONFIG;
+  assign part_write = write_access_r && access_region == REGION_PART_CONFIG;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -438,12 +517,12 @@ module crl_regs
         weight_r[part]       <= WEIGHT_W'(1);
       end
     end else if (part_write) begin
-      unique case (part_word)
-        PART_WAY_MASK: way_mask_r[part_sel] <= write_word[WAYS-1:0];
-        PART_MIN_LINES: min_lines_r[part_sel] <= write_word[OCC_W-1:0];
-        PART_MAX_LINES: max_lines_r[part_sel] <= write_word[OCC_W-1:0];
-        PART_MSHR_RESERVE: mshr_reserve_r[part_sel] <= write_word[MSHR_W-1:0];
-        PART_WEIGHT: weight_r[part_sel] <= write_word[WEIGHT_W-1:0];
+      unique case (access_part_word)
+        PART_WAY_MASK: way_mask_r[access_part] <= write_word[WAYS-1:0];
+        PART_MIN_LINES: min_lines_r[access_part] <= write_word[OCC_W-1:0];
+        PART_MAX_LINES: max_lines_r[access_part] <= write_word[OCC_W-1:0];
+        PART_MSHR_RESERVE: mshr_reserve_r[access_part] <= write_word[MSHR_W-1:0];
+        PART_WEIGHT: weight_r[access_part] <= write_word[WEIGHT_W-1:0];
         default: begin
         end
       endcase
@@ -451,8 +530,8 @@ module crl_regs
   end
 
   // Feedback settings
-  assign feedback_write = write_access && region == REGION_FEEDBACK && !i_apb_paddr[8]
-      && feedback_block == FEEDBACK_SETTINGS;
+  assign feedback_write = write_access_r && access_region == REGION_FEEDBACK
+      && !access_feedback_high && access_feedback_block == FEEDBACK_SETTINGS;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -463,7 +542,7 @@ module crl_regs
       feedback_r.pollution_high <= POLLUTION_HIGH_RESET;
       feedback_r.min_level <= '0;
     end else if (feedback_write) begin
-      unique case (feedback_word)
+      unique case (access_feedback_word)
         FB_INTERVAL: feedback_r.interval <= write_word;
         FB_ACCURACY_LOW: feedback_r.accuracy_low <= write_word[FEEDBACK_PERCENT_W-1:0];
         FB_ACCURACY_HIGH: feedback_r.accuracy_high <= write_word[FEEDBACK_PERCENT_W-1:0];
@@ -493,8 +572,8 @@ module crl_regs
   end
 
   // Sticky errors
-  assign error_clear = global_write && global_word == GLOBAL_ERROR ?
-      i_apb_pwdata[ERROR_W-1:0] & {ERROR_W{i_apb_pstrb[0]}} : '0;
+  assign error_clear = global_write && access_word == GLOBAL_ERROR ?
+      access_wdata_r[ERROR_W-1:0] & {ERROR_W{access_strb_r[0]}} : '0;
   assign error_set = {i_fill_error, i_write_error};
   assign error_kept = error_r & ~error_clear;
 
@@ -516,11 +595,11 @@ module crl_regs
 
   // Maintenance start. Both command fields sit in byte lane 0, so a write without that lane
   // asks for nothing.
-  assign maint_write = write_access && region == REGION_GLOBAL && maint_sel;
-  assign maint_request = maint_write && global_word == MAINT_CMD && i_apb_pstrb[0] &&
-      i_apb_pwdata[1:0] != MAINT_NONE;
+  assign maint_write = write_access_r && access_region == REGION_GLOBAL && access_maint_sel;
+  assign maint_request = maint_write && access_word == MAINT_CMD && access_strb_r[0] &&
+      access_wdata_r[1:0] != MAINT_NONE;
   assign maint_accept = maint_request && i_init_done && !i_maint_busy &&
-      i_apb_pwdata[CMD_SCOPE_LSB+:2] != SCOPE_RESERVED;
+      access_wdata_r[CMD_SCOPE_LSB+:2] != SCOPE_RESERVED;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -531,10 +610,10 @@ module crl_regs
       target_part_r <= '0;
     end else if (maint_write) begin
       if (maint_accept) begin
-        cmd_kind_r  <= maint_kind_e'(i_apb_pwdata[1:0]);
-        cmd_scope_r <= maint_scope_e'(i_apb_pwdata[CMD_SCOPE_LSB+:2]);
+        cmd_kind_r  <= maint_kind_e'(access_wdata_r[1:0]);
+        cmd_scope_r <= maint_scope_e'(access_wdata_r[CMD_SCOPE_LSB+:2]);
       end
-      if (global_word == MAINT_TARGET) begin
+      if (access_word == MAINT_TARGET) begin
         target_set_r  <= write_word[MAX_SET_W-1:0];
         target_way_r  <= write_word[TARGET_WAY_LSB+:WAY_W];
         target_part_r <= write_word[TARGET_PART_LSB+:PART_W];
@@ -543,18 +622,18 @@ module crl_regs
   end
 
   assign o_maint_start = maint_accept;
-  assign o_maint_kind = maint_kind_e'(i_apb_pwdata[1:0]);
-  assign o_maint_scope = maint_scope_e'(i_apb_pwdata[CMD_SCOPE_LSB+:2]);
+  assign o_maint_kind = maint_kind_e'(access_wdata_r[1:0]);
+  assign o_maint_scope = maint_scope_e'(access_wdata_r[CMD_SCOPE_LSB+:2]);
   assign o_maint_set = target_set_r;
   assign o_maint_way = target_way_r;
   assign o_maint_part = target_part_r;
 
   // Maintenance status. As for the errors, a bit set by the engine or a refusal in the cycle
   // of its clear stays set.
-  assign done_clear = maint_write && global_word == MAINT_STATUS && i_apb_pstrb[0] &&
-      i_apb_pwdata[1];
-  assign refused_clear = maint_write && global_word == MAINT_STATUS && i_apb_pstrb[0] &&
-      i_apb_pwdata[2];
+  assign done_clear = maint_write && access_word == MAINT_STATUS && access_strb_r[0] &&
+      access_wdata_r[1];
+  assign refused_clear = maint_write && access_word == MAINT_STATUS && access_strb_r[0] &&
+      access_wdata_r[2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -603,7 +682,7 @@ module crl_regs
   end
 
   // Statistics
-  assign counter_clear = global_write && global_word == GLOBAL_COUNTER_CLEAR;
+  assign counter_clear = global_write && access_word == GLOBAL_COUNTER_CLEAR;
   assign stat_kinds = {stat_r.writeback, stat_r.eviction, stat_r.miss, stat_r.hit};
 
   always_ff @(posedge i_clk) begin
