@@ -22,18 +22,18 @@ module crl_feedback
     output feedback_status_t o_status[CORES]
 );
 
-  // Products of a count and a percentage
-  localparam int unsigned PRODUCT_W = FEEDBACK_COUNT_W + FEEDBACK_PERCENT_W;
+  // Products of a count and a percentage, as a sum and a carry one bit wider than the product
+  localparam int unsigned SPLIT_W = FEEDBACK_COUNT_W + FEEDBACK_PERCENT_W + 1;
   localparam logic [FEEDBACK_PERCENT_W-1:0] HUNDRED = FEEDBACK_PERCENT_W'(100);
 
-  typedef logic [PRODUCT_W-1:0] product_t;
+  typedef logic [SPLIT_W-1:0] split_word_t;
+  typedef struct packed {
+    split_word_t carry;
+    split_word_t sum;
+  } split_product_t;
 
   function automatic feedback_count_t saturating_increment(input feedback_count_t count);
     return count == '1 ? count : count + FEEDBACK_COUNT_W'(1);
-  endfunction
-
-  function automatic product_t scale(input feedback_count_t count, input percent_t percent);
-    return PRODUCT_W'(count) * PRODUCT_W'(percent);
   endfunction
 
   if (FEEDBACK_EN) begin : g_feedback
@@ -45,11 +45,11 @@ module crl_feedback
     logic                                       interval_end;
 
     // Working counts and filters
-    feedback_count_t                            fills_r             [CORES];
-    feedback_count_t                            used_r              [CORES];
-    feedback_count_t                            late_r              [CORES];
-    feedback_count_t                            pollution_r         [CORES];
-    logic            [FEEDBACK_FILTER_BITS-1:0] filter_r            [CORES];
+    feedback_count_t                            fills_r          [CORES];
+    feedback_count_t                            used_r           [CORES];
+    feedback_count_t                            late_r           [CORES];
+    feedback_count_t                            pollution_r      [CORES];
+    logic            [FEEDBACK_FILTER_BITS-1:0] filter_r         [CORES];
     filter_index_t                              victim_hash_a;
     filter_index_t                              victim_hash_b;
     filter_index_t                              miss_hash_a;
@@ -61,20 +61,20 @@ module crl_feedback
     logic                                       insert_victim;
 
     // Last interval
-    feedback_count_t                            last_fills_r        [CORES];
-    feedback_count_t                            last_used_r         [CORES];
-    feedback_count_t                            last_late_r         [CORES];
-    feedback_count_t                            last_pollution_r    [CORES];
+    feedback_count_t                            last_fills_r     [CORES];
+    feedback_count_t                            last_used_r      [CORES];
+    feedback_count_t                            last_late_r      [CORES];
+    feedback_count_t                            last_pollution_r [CORES];
 
     // Evaluator, stage 1 selects a core, stage 2 compares, stage 3 sets its level
     logic                                       select_valid_r;
     core_t                                      select_core_r;
     logic                                       operand_valid_r;
     core_t                                      operand_core_r;
-    feedback_count_t                            operand_fills_r;
-    feedback_count_t                            operand_used_r;
-    feedback_count_t                            operand_late_r;
-    feedback_count_t                            operand_pollution_r;
+    feedback_count_t                            select_fills;
+    feedback_count_t                            select_used;
+    feedback_count_t                            select_late;
+    feedback_count_t                            select_pollution;
     logic                                       decide_valid_r;
     core_t                                      decide_core_r;
     logic                                       no_fills_r;
@@ -83,7 +83,7 @@ module crl_feedback
     logic                                       step_down_r;
     level_t                                     decide_level;
     level_t                                     level_nxt;
-    level_t                                     level_r             [CORES];
+    level_t                                     level_r          [CORES];
     logic                                       send_r;
     logic                                       throttle_valid_r;
     logic            [       CORES*LEVEL_W-1:0] throttle_level_r;
@@ -202,22 +202,41 @@ module crl_feedback
       end
     end
 
+    // The products are formed in carry-save form as the counts are selected, and compared in
+    // the next stage.
+    assign select_fills = last_fills_r[select_core_r];
+    assign select_used = last_used_r[select_core_r];
+    assign select_late = last_late_r[select_core_r];
+    assign select_pollution = last_pollution_r[select_core_r];
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         operand_valid_r <= 1'b0;
-        operand_core_r <= '0;
-        operand_fills_r <= '0;
-        operand_used_r <= '0;
-        operand_late_r <= '0;
-        operand_pollution_r <= '0;
+        operand_core_r  <= '0;
       end else begin
         operand_valid_r <= select_valid_r;
-        operand_core_r <= select_core_r;
-        operand_fills_r <= last_fills_r[select_core_r];
-        operand_used_r <= last_used_r[select_core_r];
-        operand_late_r <= last_late_r[select_core_r];
-        operand_pollution_r <= last_pollution_r[select_core_r];
+        operand_core_r  <= select_core_r;
       end
+    end
+
+    logic           operand_no_fills_r;
+    split_product_t used_scaled_r;
+    split_product_t late_scaled_r;
+    split_product_t pollution_scaled_r;
+    split_product_t fills_low_r;
+    split_product_t fills_high_r;
+    split_product_t fills_pollution_r;
+    split_product_t used_late_r;
+
+    always_ff @(posedge i_clk) begin
+      operand_no_fills_r <= select_fills == '0;
+      used_scaled_r <= scale(select_used, HUNDRED);
+      late_scaled_r <= scale(select_late, HUNDRED);
+      pollution_scaled_r <= scale(select_pollution, HUNDRED);
+      fills_low_r <= scale(select_fills, i_config.accuracy_low);
+      fills_high_r <= scale(select_fills, i_config.accuracy_high);
+      fills_pollution_r <= scale(select_fills, i_config.pollution_high);
+      used_late_r <= scale(select_used, i_config.late_high);
     end
 
     // Stage 2, ratios compared as products
@@ -232,26 +251,10 @@ module crl_feedback
       end else begin
         decide_valid_r <= operand_valid_r;
         decide_core_r <= operand_core_r;
-        no_fills_r <= operand_fills_r == '0;
-        accuracy_low_r <= scale(
-            operand_used_r, HUNDRED
-        ) < scale(
-            operand_fills_r, i_config.accuracy_low
-        );
-        step_up_r <= scale(
-            operand_used_r, HUNDRED
-        ) >= scale(
-            operand_fills_r, i_config.accuracy_high
-        ) && scale(
-            operand_late_r, HUNDRED
-        ) >= scale(
-            operand_used_r, i_config.late_high
-        );
-        step_down_r <= scale(
-            operand_pollution_r, HUNDRED
-        ) >= scale(
-            operand_fills_r, i_config.pollution_high
-        );
+        no_fills_r <= operand_no_fills_r;
+        accuracy_low_r <= !at_least(used_scaled_r, fills_low_r);
+        step_up_r <= at_least(used_scaled_r, fills_high_r) && at_least(late_scaled_r, used_late_r);
+        step_down_r <= at_least(pollution_scaled_r, fills_pollution_r);
       end
     end
 
@@ -415,5 +418,40 @@ module crl_feedback
         !o_throttle_valid && o_throttle_level == '1);
 
   end
+
+  // Carry-save product. Synthesis builds a multiplier as a carry chain, so we add the shifted
+  // rows with full adders only and leave the one carry chain to the compare.
+  function automatic split_product_t scale(input feedback_count_t count, input percent_t percent);
+    split_product_t product;
+    split_word_t    row;
+    split_word_t    sum;
+    product.sum   = percent[0] ? SPLIT_W'(count) : '0;
+    product.carry = percent[1] ? SPLIT_W'(count) << 1 : '0;
+    for (int i = 2; i < FEEDBACK_PERCENT_W; i++) begin
+      row = percent[i] ? SPLIT_W'(count) << i : '0;
+      sum = product.sum ^ product.carry ^ row;
+      product.carry = ((product.sum & product.carry) | (product.sum & row) |
+                       (product.carry & row)) << 1;
+      product.sum = sum;
+    end
+    return product;
+  endfunction
+
+  // Whether one product is at least another. Both are below 2^(SPLIT_W-1), so the top bit
+  // of their difference in SPLIT_W bits is its sign. The negated sum and carry each add one.
+  function automatic logic at_least(input split_product_t a, input split_product_t b);
+    split_word_t first_sum;
+    split_word_t first_carry;
+    split_word_t second_sum;
+    split_word_t second_carry;
+    split_word_t difference;
+    first_sum = a.sum ^ a.carry ^ ~b.sum;
+    first_carry = (((a.sum & a.carry) | (a.sum & ~b.sum) | (a.carry & ~b.sum)) << 1) | SPLIT_W'(1);
+    second_sum = first_sum ^ first_carry ^ ~b.carry;
+    second_carry = (((first_sum & first_carry) | (first_sum & ~b.carry) |
+                     (first_carry & ~b.carry)) << 1) | SPLIT_W'(1);
+    difference = second_sum + second_carry;
+    return !difference[SPLIT_W-1];
+  endfunction
 
 endmodule
