@@ -24,7 +24,7 @@ A request moves through three stages. In the issue stage the bank picks what use
 
 The RAM registers come in four copies, and each copy drives only the macros of its own quarter of the words. A copy loads only when its quarter is accessed. At full size an address register then drives 16 macros and a data register eight, which matters because synthesis does not buffer the nets to the macro pins. Loading only on its own quarter also keeps synthesis from merging the copies into one register. The read-modify-write of a partial write spans four cycles, from the read decision to the write-back, so a queue head on the same word waits while the partial write is in the access stage. A head on another word goes on.
 
-Read lines leave through a three-entry result queue. When that queue is empty the line is offered straight from the RAM output, so a hit read costs three bank cycles. If the line is not taken at once it moves into the result queue and waits there, and the bank holds back its next request. The line is written into the free queue entry in every result cycle whether it is taken or not, so the enable of the 512 data bits does not wait for the ready inputs. Only the queue pointers and the flags that record which outputs already took the line depend on ready. The 512-bit line mux in front of the outputs takes its select from a register of its own, a copy of "the result queue is not empty", so the high fan-out of that select does not delay the valid, tracker and marker fields that the responses and the WBB decide on. The issue stage starts a request only when the result queue, the result stage and the access stage together hold at most two requests. This check uses registers only, and with the outputs taken every cycle a bank still starts one request per cycle.
+Read lines leave through a three-entry result queue. When that queue is empty the line is offered straight from the RAM output, so a hit read costs three bank cycles. If the line is not taken at once it moves into the result queue and waits there, and the bank holds back its next request. The line is written into the free queue entry in every result cycle whether it is taken or not, so the enable of the 512 data bits does not wait for the ready inputs. Only the queue pointers and the flags that record which outputs already took the line depend on ready. The WBB's victim ready comes late, from the T3 command of the same cycle, so the next result queue count is worked out both for a front line that completes and for one that waits, and completion only selects one of them. The 512-bit line mux in front of the outputs takes its select from a register of its own, a copy of "the result queue is not empty", so the high fan-out of that select does not delay the valid, tracker and marker fields that the responses and the WBB decide on. The issue stage starts a request only when the result queue, the result stage and the access stage together hold at most two requests. This check uses registers only, and with the outputs taken every cycle a bank still starts one request per cycle.
 
 A request leaves the result queue once all of its lines have been taken. Its marker pulses in the next cycle, so a marker is never seen before the lines of the same or of any earlier request.
 
@@ -57,7 +57,7 @@ The assertion ``a_fill_after_older_access`` checks this in the bank. A fill writ
 Outputs
 ~~~~~~~
 
-``o_victim`` and ``o_rdata`` each carry one line per cycle over the four banks, picked in round-robin order. Once a bank's line is offered, the pick stays on that bank until the line is taken, so the valid signal and payload stay stable. The pick drives the 512-bit line mux, so its select comes late, and the tracker indices of all four banks' lines go out beside the picked line for the responses to look up before the pick is known.
+``o_victim`` and ``o_rdata`` each carry one line per cycle over the four banks, picked in round-robin order. Once a bank's line is offered, the pick stays on that bank until the line is taken, so the valid signal and payload stay stable. The valid outputs do not wait for the pick. While a line waits, each is the valid of the bank it waits in, and otherwise the OR of the four banks' valids, because the pick always finds a bank with a line when there is one. The pick drives the 512-bit line mux, so its select comes late, and the tracker indices of all four banks' lines go out beside the picked line for the responses to look up before the pick is known.
 
 .. list-table:: Ports of crl_data_banks
    :header-rows: 1
@@ -91,7 +91,7 @@ Outputs
 Assertions
 ~~~~~~~~~~
 
-The modules check that a request is pushed only into a bank with space, that the result queue never overflows and has a free entry in every result cycle, that a fill ready goes only to a valid slot, and that both outputs hold their valid signal and payload until ready.
+The modules check that a request is pushed only into a bank with space, that the result queue never overflows and has a free entry in every result cycle, that its count moves by exactly the push and pop of the previous cycle, that a fill ready goes only to a valid slot, that both outputs hold their valid signal and payload until ready, and that each valid output equals the valid of the picked bank.
 
 Unit test
 ~~~~~~~~~

@@ -18,7 +18,7 @@ A 32-bit timer counts the cycles of the current interval. The interval ends in t
 Evaluation
 ~~~~~~~~~~
 
-One evaluator is shared by all cores and takes one core per cycle through three register stages. Nothing in it divides, and the largest product is 16 x 7 bits.
+One evaluator is shared by all cores and takes one core per cycle through three register stages. Nothing in it divides, and the largest product is 16 x 7 bits. Each product is registered as a sum and a carry vector of 24 bits, formed from the shifted rows of the count with full adders only, so the select stage holds no carry chain. The compare stage adds the negated sum and carry of one product to the other with two more rows of full adders, and one carry chain gives the sign of the difference.
 
 .. list-table::
    :header-rows: 1
@@ -27,9 +27,9 @@ One evaluator is shared by all cores and takes one core per cycle through three 
    * - Stage
      - Work
    * - select
-     - Steps a core index from 0 to 15 and registers that core's last-interval counts
+     - Steps a core index from 0 to 15 and registers the products of that core's last-interval counts and the percentages, together with a flag for no fills
    * - compare
-     - Forms the products of counts and percentages and registers the four rule conditions
+     - Compares the products and registers the four rule conditions
    * - level
      - Applies the first rule that holds to the core's working level
    * - send

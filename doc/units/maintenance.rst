@@ -6,7 +6,7 @@ The maintenance engine (``crl_maint``) runs the clean, invalidate and flush comm
 Start
 ~~~~~
 
-The register file decides a start in the access phase of the MAINT_CMD write. It refuses the start while the init walk runs, while the engine is busy and for SCOPE 3, and otherwise passes the command and MAINT_TARGET to the engine with a one-cycle ``i_start``. BUSY is set from the next cycle.
+The register file decides a start in the access phase of the MAINT_CMD write, from the address, data and strobes it registered in the setup phase. It refuses the start while the init walk runs, while the engine is busy and for SCOPE 3, and otherwise passes the command and MAINT_TARGET to the engine with a one-cycle ``i_start``. BUSY is set from the next cycle.
 
 A command must not overtake a write that was accepted before it. In the start cycle the engine therefore copies ``i_write_entries``, the request table entries that hold a write without a final outcome, and clears a bit whenever T3 reports a final result (``done`` set) for that entry. The walk begins once the copy is empty. The table frees an entry two cycles after T3 reported its result, and it drops the entry from ``o_write_entries`` already in the first of those cycles. A result reported in the start cycle itself is taken out of the copy as it is made. With both, every bit in the copy belongs to a write that has not been reported yet, so the next final result on that entry is always its own. A later write that reuses the entry is never in the copy and cannot hold the start.
 
@@ -24,7 +24,7 @@ Record
 
 The first visit that reaches a decision sets the record of the set. The engine keeps the ways it left as the mask for later visits, and ``crl_tag_maint`` keeps the tags that the visit read for all 16 ways. A later visit takes a way only while it is valid and its tag still equals the recorded one, so a way holding another line drops out of the record at that visit. The engine also watches the tag writes from T4 (``i_tag_write``) and clears a recorded way as soon as a tag write of its set names it, whether from an allocation, the invalidation after a fill error or the walk's own invalidation. We clear on the write rather than wait for the compare, because a line can come back into the same way with the same tag (after an error fill, for example), and that line arrived after the visit.
 
-Replays do not count as visits here. A first visit that is replayed is sent again as a first visit and records the tags again, so the record always belongs to the visit that decided. A later visit that is replayed is sent again with the record as it stands.
+Replays do not count as visits here. A first visit that is replayed is sent again as a first visit and records the tags again, so the record always belongs to the visit that decided. A later visit that is replayed is sent again with the record as it stands. The report of a visit comes late in the cycle from T3, so the engine works out its next state for no report, a replayed op and a decided op, and the report only selects one of the three.
 
 Waits
 ^^^^^

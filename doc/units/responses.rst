@@ -21,7 +21,7 @@ Tracker entries and ID chains
 
 Ingress allocates an entry when it accepts a read. It takes the entry at ``o_free_index`` (the lowest free one, found from the registered valid bits) and passes the ID, partition, error flag and AxLEN. When an older read with the same ID is still waiting to issue, the new entry links behind it. Otherwise the new entry is the head of its chain.
 
-A new read finds the tail of its chain by comparing its ID with every valid entry that has neither issued nor been linked. At most one entry matches, so the match is used as a one-hot mask and never encoded to an index. If that tail issues its last beat in the same cycle, the new read becomes a head at once. If the tail takes the bypass in that cycle, the new read still links behind it and takes the head from the bypass hand-over described below.
+A new read finds the tail of its chain by comparing its ID with every valid entry that has neither issued nor been linked. At most one entry matches, so the match is used as a one-hot mask and never encoded to an index. The search runs in every cycle whether or not a read is allocated, so the allocation, which comes late from the AR handshake, meets it only at the last gates. If that tail issues its last beat in the same cycle, the new read becomes a head at once. If the tail takes the bypass in that cycle, the new read still links behind it and takes the head from the bypass hand-over described below.
 
 Only a chain head may issue. We hand the head on when the last beat of the old head has been issued into the R path, not when RREADY takes it, because the path after issue is in order. A chain of buffered hits on one ID therefore leaves at one beat per cycle.
 
@@ -68,7 +68,7 @@ Entries are shared by the 16 partitions with a minimum of four each. ``o_part_ok
 Read data
 ~~~~~~~~~
 
-Data comes from the banks (hits), the fill slots (read targets of a fill) and the WBB (read hits on a buffered line). Each source is a valid/ready port carrying ``read_data_t``, and one line per cycle is taken over all three in round-robin order. The ready outputs depend on the valid inputs. A fill with the error flag set makes its entry return SLVERR with zero data, and nothing is written to the buffer. A prefetch acknowledge from the tag pipeline makes its entry return one OKAY beat with zero data, also without a buffer write.
+Data comes from the banks (hits), the fill slots (read targets of a fill) and the WBB (read hits on a buffered line). Each source is a valid/ready port carrying ``read_data_t``, and one line per cycle is taken over all three in round-robin order. The fill and WBB readies depend on the valid inputs. The bank ready is a register instead, because the fill and WBB valids come late in the cycle and would otherwise reach the result queues of all four banks. It is low only in the cycle after a fill or WBB line was offered and not taken, when that line comes before the banks in the round robin, and that line is then taken. A fill or WBB line that arrives in the same cycle as a bank line therefore loses that cycle to the bank and is taken in the next one, and an unloaded line of any source is still taken in the cycle it arrives. A fill with the error flag set makes its entry return SLVERR with zero data, and nothing is written to the buffer. A prefetch acknowledge from the tag pipeline makes its entry return one OKAY beat with zero data, also without a buffer write.
 
 A line whose entry heads its chain goes straight to the R path (the bypass) when no buffer read is in flight and at most one beat is waiting in the path. An unloaded hit taken in cycle c is therefore valid on R in cycle c+1. Any other line is read back from the buffer at its tracker index when the entry issues.
 
@@ -88,7 +88,7 @@ Normal reads return one beat with RLAST set. An entry allocated with the error f
 Assertions
 ~~~~~~~~~~
 
-The modules check that RVALID and the payload hold until RREADY, that the source inputs hold while waiting, that at most one source is taken per cycle, that exactly one bank is shown as picked with a line and that its tracker index is that of the line, that an allocation never lands on a valid entry or a partition without ``o_part_ok``, that the registered ``o_part_ok`` and the registered sum agree with the rule worked out from the counts, that at most one entry is the tail of an ID, that data arrives only for an entry waiting for it, that the path count matches its registers, that in every cycle the merged head bits equal those an immediate update of the previous cycle would have given, and that the pick and the start of the next search equal those of a plain search. A check model keeps the allocation order of every entry and asserts that no beat is issued while an older read of its ID has not issued.
+The modules check that RVALID and the payload hold until RREADY, that the source inputs hold while waiting, that at most one source is taken per cycle, that the bank ready is low only in a cycle in which a fill or WBB line is taken, that exactly one bank is shown as picked with a line and that its tracker index is that of the line, that an allocation never lands on a valid entry or a partition without ``o_part_ok``, that the registered ``o_part_ok`` and the registered sum agree with the rule worked out from the counts, that at most one entry is the tail of an ID, that data arrives only for an entry waiting for it, that the path count matches its registers, that in every cycle the merged head bits equal those an immediate update of the previous cycle would have given, and that the pick and the start of the next search equal those of a plain search. A check model keeps the allocation order of every entry and asserts that no beat is issued while an older read of its ID has not issued.
 
 Unit test
 ~~~~~~~~~
