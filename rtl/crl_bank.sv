@@ -399,10 +399,8 @@ module crl_bank
       // A front entry that completes leaves the queue, and an entry written without a push is
       // outside it, so neither flag is read before the entry is pushed again.
       if (hold_any) begin
-        hold_victim_sent_r[hold_read_r] <= hold_victim_sent_r[hold_read_r] ||
-            (o_victim_valid && i_victim_ready);
-        hold_read_sent_r[hold_read_r] <= hold_read_sent_r[hold_read_r] ||
-            (o_rdata_valid && i_rdata_ready);
+        hold_victim_sent_r[hold_read_r] <= front_victim_sent || (o_victim_valid && i_victim_ready);
+        hold_read_sent_r[hold_read_r]   <= front_read_sent || (o_rdata_valid && i_rdata_ready);
       end
       if (result_valid_r) begin
         hold_victim_sent_r[hold_write_r] <= !hold_any && o_victim_valid && i_victim_ready;
