@@ -115,6 +115,7 @@ module crl_tag_pipe
   logic                         t0_valid;
   logic                         t0_internal;
   logic                         t0_maint;
+  logic                         t0_inval_line;
   logic                         maint_wait_r;
   logic                         maint_blocked;
   logic                         maint_alone_r;
@@ -282,11 +283,15 @@ module crl_tag_pipe
   assign o_inval_ready = t0_internal;
   assign o_maint_grant = t0_maint;
 
+  // The line drives the address of every tag and state macro, so it is chosen from the offers
+  // alone, and the init-done flag and the tag write check that gate the op stay off it
+  assign t0_inval_line = i_inval_valid && !maint_alone;
+
   always_comb begin
     t0_op = i_issue_op;
     if (!i_issue_valid) begin
       t0_op = '0;
-      t0_op.line = t0_internal ? i_inval.line : line_addr_t'(i_maint_op.set);
+      t0_op.line = t0_inval_line ? i_inval.line : line_addr_t'(i_maint_op.set);
     end
   end
 
@@ -340,9 +345,14 @@ module crl_tag_pipe
       t1_op_r         <= t0_op;
       t1_inval_way_r  <= i_inval.way;
       t1_inval_slot_r <= i_inval.slot;
-      t1_forwarded_r  <= t4_state_we && (t4_set == t0_set);
-      t1_state_r      <= t4_state;
     end
+  end
+
+  // The forwarded state is taken in every cycle, so the T0 choice does not gate it. T1 reads
+  // it only under its valid bit.
+  always_ff @(posedge i_clk) begin
+    t1_forwarded_r <= t4_state_we && (t4_set == t0_set);
+    t1_state_r     <= t4_state;
   end
 
   assign t1_set = set_of(t1_op_r.line);
@@ -636,6 +646,10 @@ module crl_tag_pipe
 
   a_way_hits_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) t2_valid_r |-> $onehot0(t2_hits));
+
+  a_t0_line_choice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (t0_internal || t0_maint) |-> t0_inval_line == t0_internal);
 
   a_one_op_at_t0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

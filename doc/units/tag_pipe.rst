@@ -91,10 +91,12 @@ Ingress issues in the cycle where ``o_grant`` is high, and the op is in T0 one c
 
 An internal invalidate takes any T0 slot that ingress left empty and no tag write holds. ``o_inval_ready`` is asserted in the cycle it enters T0 and ``o_inval_done_valid`` in the cycle it leaves T3. A maintenance op takes such a slot when no internal op waits, with ``o_maint_grant`` in its T0 cycle. Each of them drops the grant for one cycle when it has waited a cycle, so it gets the slot after next, and a maintenance op and ingress take turns while both wait.
 
+The T0 line drives the address of every tag and state macro, so it is chosen from the offers alone. The ingress op comes first, then a waiting internal invalidate, unless a maintenance op that goes round alone holds T0 (see Maintenance ops), and then the maintenance op. The init-done flag and the tag write check, which decide whether an op enters at all, stay off this select.
+
 Forwarding
 ~~~~~~~~~~
 
-Every op carries the state word of its set down the pipe. The ops in T0, T1 and T2 whose set matches the set of the T4 register take the T4 state word, and a T4 tag write of their set marks them stale. For T0 the word is held and replaces the RAM output in T1, because a state RAM read in the cycle of a write to the same word returns unknown data. For T2 the set compare is made in T1 against the op then in T3, so T2 only needs a 2-to-1 mux in front of the victim choice. The word that T2 works from therefore holds the changes of every op two or more ahead.
+Every op carries the state word of its set down the pipe. The ops in T0, T1 and T2 whose set matches the set of the T4 register take the T4 state word, and a T4 tag write of their set marks them stale. For T0 the word is held and replaces the RAM output in T1, because a state RAM read in the cycle of a write to the same word returns unknown data. The flag and the word are loaded in every cycle rather than with the T0 op, and T1 reads them only under its valid bit. For T2 the set compare is made in T1 against the op then in T3, so T2 only needs a 2-to-1 mux in front of the victim choice. The word that T2 works from therefore holds the changes of every op two or more ahead.
 
 For example, a write hit to way 7 of set S in T3 in cycle 10 writes its state word in cycle 11. A miss to S that was in T0 in cycle 10, with two ops of other sets between them, is in T1 in cycle 11 and takes the word, so its victim choice in cycle 12 sees way 7 dirty.
 
