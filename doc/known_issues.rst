@@ -119,9 +119,10 @@ Verification gaps
   656 cycles for the walk, but with the predictor the small build's walk takes 2,048 cycles, so it
   fails there.
 - Started from unknown values instead of the random two-state start of ``make test``, the RTL
-  trips seven immediate and deferred assertions (in ``crl_wbb``, ``crl_tag_choice`` and
-  ``crl_tag_outcome``) at time 0, before reset is first applied, because they read unknown inputs.
-  Gate-level runs have no assertions and are not affected.
+  trips an immediate assertion in ``crl_wbb`` at time 0, before reset is first applied, because
+  it reads unknown inputs. The deferred checks of ``crl_tag_choice`` and ``crl_tag_outcome``,
+  which tripped in the same way, now start at the first reset. Gate-level runs have no assertions
+  and are not affected.
 - The protocol models leave out error fills, maintenance, partitions beyond a requester with no
   allocatable way, replacement, and more than one set or bank.
 

@@ -12,6 +12,9 @@ module crl_tag_choice
     localparam int unsigned TAG_W = LINE_ADDR_W - SET_W,
     localparam int unsigned TAG_WORD_W   = TAG_W + 1 + PART_W + CORE_W + 1 + (PREDICTOR_EN ? SIG_W : 0)
 ) (
+    input logic i_clk,
+    input logic i_rst_n,
+
     input logic i_valid,
 
     // Allocation settings of the op and the owners of the set's lines, registered in T1. A
@@ -146,8 +149,21 @@ module crl_tag_choice
   assign o_choice.insert_rrpv = (PREDICTOR_EN && i_distant) ? RRPV_DISTANT : RRPV_INSERT;
 
   // Assertions
+`ifndef SYNTHESIS
+  // The checks start at the first reset, because every input may be unknown or random before
+  // it. The flag is cleared at time zero, after a random start has filled the state.
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   a_join_ways_only_for_builds :
-  assert final (!i_valid || join_build || ((o_candidates & join_ways) == '0));
+  assert final (!reset_seen || !i_valid || join_build || ((o_candidates & join_ways) == '0));
 
   // The line flags registered in T1 agree with the words of T2
   way_mask_t own_check;
@@ -163,9 +179,11 @@ module crl_tag_choice
   end
 
   a_line_flags :
-  assert final (!i_valid || (own_lines == own_check && join_lines == join_check && owner_check == '1));
+  assert final (!reset_seen || !i_valid ||
+      (own_lines == own_check && join_lines == join_check && owner_check == '1));
 
   a_no_join_line_candidate :
-  assert final (!i_valid || ((o_candidates & join_lines) == '0));
+  assert final (!reset_seen || !i_valid || ((o_candidates & join_lines) == '0));
+`endif
 
 endmodule

@@ -296,6 +296,8 @@ module crl_tag_decision
 
   // Ingress and internal ops
   crl_tag_outcome u_outcome (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
       .i_valid               (t3_valid_r && !t3_maint_r),
       .i_internal            (t3_internal_r),
       .i_op                  (t3_op_r),

@@ -6,6 +6,9 @@
 module crl_tag_outcome
   import crl_pkg::*;
 (
+    input logic i_clk,
+    input logic i_rst_n,
+
     input logic      i_valid,
     input logic      i_internal,
     // verilator lint_off UNUSEDSIGNAL
@@ -493,25 +496,39 @@ module crl_tag_outcome
   end
 
   // Assertions
+`ifndef SYNTHESIS
+  // The checks start at the first reset, because every input may be unknown or random before
+  // it. The flag is cleared at time zero, after a random start has filled the state.
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   a_final_or_replay :
-  assert final (!(finish && replay));
+  assert final (!reset_seen || !(finish && replay));
 
   a_one_decision :
-  assert final (!(i_valid && !i_internal) || (finish != replay));
+  assert final (!reset_seen || !(i_valid && !i_internal) || (finish != replay));
 
   a_no_allocation_after_state_change :
-  assert final (!(allocate && i_state_ahead));
+  assert final (!reset_seen || !(allocate && i_state_ahead));
 
   a_no_allocation_after_limit_change :
-  assert final (!(allocate && (i_limits_moved || i_limits_unsure)));
+  assert final (!reset_seen || !(allocate && (i_limits_moved || i_limits_unsure)));
 
   a_no_allocation_after_config_change :
-  assert final (!(allocate && i_config_changed));
+  assert final (!reset_seen || !(allocate && i_config_changed));
 
   a_no_wait_on_freed_fill :
-  assert final (!(replay && (wait_kind == WAIT_FILL_ANY) && i_pending_freed));
+  assert final (!reset_seen || !(replay && (wait_kind == WAIT_FILL_ANY) && i_pending_freed));
 
   a_one_training :
-  assert final (!(hit_access && allocate));
+  assert final (!reset_seen || !(hit_access && allocate));
+`endif
 
 endmodule

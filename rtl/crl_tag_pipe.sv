@@ -480,6 +480,8 @@ module crl_tag_pipe
       .SETS        (SETS),
       .PREDICTOR_EN(PREDICTOR_EN)
   ) u_choice (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
       .i_valid        (t2_valid_r && !t2_internal_r && !t2_maint_r),
       .i_alloc        (t2_alloc_r),
       .i_line_owners  (t2_line_owners_r),

@@ -267,4 +267,4 @@ The event has a single partition field. When the victim's owner differs from the
 Assertions
 ~~~~~~~~~~
 
-The modules check that ingress issues only after a grant, that no lookup reads the tag RAMs in a tag-write cycle, that way hits and MSHR, fill slot and WBB matches are one-hot, that T3 never allocates a pending or non-candidate way, a join line or a join way for an ordinary request, that it never allocates after a state change, limit move or register write that it should have replayed for, and never allocates an MSHR or WBB entry when none is free. The occupancy unit checks that counts never underflow, that an allocation adding a line was decided below its partition's maximum and that a line taken from another partition left that partition above its minimum. Grant must return within 16 cycles of going low.
+The modules check that ingress issues only after a grant, that no lookup reads the tag RAMs in a tag-write cycle, that way hits and MSHR, fill slot and WBB matches are one-hot, that T3 never allocates a pending or non-candidate way, a join line or a join way for an ordinary request, that it never allocates after a state change, limit move or register write that it should have replayed for, and never allocates an MSHR or WBB entry when none is free. The occupancy unit checks that counts never underflow, that an allocation adding a line was decided below its partition's maximum and that a line taken from another partition left that partition above its minimum. Grant must return within 16 cycles of going low. The deferred checks of T2 and T3 (``crl_tag_choice`` and ``crl_tag_outcome``) start at the first reset, because every input may be unknown before it.
