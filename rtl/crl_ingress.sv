@@ -86,8 +86,14 @@ module crl_ingress
   line_addr_t                                    aw_parked_line;
   line_addr_t                                    ar_port_line;
   line_addr_t                                    aw_port_line;
+  part_t                                         ar_parked_part;
+  part_t                                         aw_parked_part;
+  part_t                                         ar_port_part;
+  part_t                                         aw_port_part;
   logic                                          take_ar;
   logic                                          take_aw;
+  logic                                          alloc_ar;
+  logic                                          alloc_aw;
   logic          [       PARTS-1:0]              may_take;
   table_idx_t                                    free_index;
 
@@ -106,8 +112,14 @@ module crl_ingress
   logic          [     ENTRIES-1:0]              eligible;
   logic          [     ENTRIES-1:0][  PARTS-1:0] part_onehot;
   logic          [     ENTRIES-1:0][ENTRIES-1:0] older;
-  logic          [     ENTRIES-1:0][ENTRIES-1:0] older_same;
-  issue_op_t     [     ENTRIES-1:0]              op;
+  logic          [     ENTRIES-1:0][  PARTS-1:0] entry_part;
+  logic          [     ENTRIES-1:0][ENTRIES-1:0] entry_older_same;
+  issue_op_t     [     ENTRIES-1:0]              entry_op;
+  logic                                          stage_eligible;
+  logic          [     ENTRIES-1:0]              stage_onehot;
+  logic          [       PARTS-1:0]              stage_part;
+  logic          [     ENTRIES-1:0]              stage_older_same;
+  issue_op_t                                     stage_op;
   logic                                          issue;
   logic          [     ENTRIES-1:0]              pick;
 
@@ -146,8 +158,14 @@ module crl_ingress
       .o_aw_parked_line     (aw_parked_line),
       .o_ar_port_line       (ar_port_line),
       .o_aw_port_line       (aw_port_line),
+      .o_ar_parked_part     (ar_parked_part),
+      .o_aw_parked_part     (aw_parked_part),
+      .o_ar_port_part       (ar_port_part),
+      .o_aw_port_part       (aw_port_part),
       .o_take_ar            (take_ar),
       .o_take_aw            (take_aw),
+      .o_alloc_ar           (alloc_ar),
+      .o_alloc_aw           (alloc_aw),
       .o_tracker_alloc_valid(o_tracker_alloc_valid),
       .o_tracker_alloc      (o_tracker_alloc)
   );
@@ -165,8 +183,14 @@ module crl_ingress
       .i_aw_parked_line    (aw_parked_line),
       .i_ar_port_line      (ar_port_line),
       .i_aw_port_line      (aw_port_line),
+      .i_ar_parked_part    (ar_parked_part),
+      .i_aw_parked_part    (aw_parked_part),
+      .i_ar_port_part      (ar_port_part),
+      .i_aw_port_part      (aw_port_part),
       .i_take_ar           (take_ar),
       .i_take_aw           (take_aw),
+      .i_alloc_ar          (alloc_ar),
+      .i_alloc_aw          (alloc_aw),
       .i_tracker_free_index(i_tracker_free_index),
       .o_may_take          (may_take),
       .o_free_index        (free_index),
@@ -176,8 +200,14 @@ module crl_ingress
       .o_eligible          (eligible),
       .o_part_onehot       (part_onehot),
       .o_older             (older),
-      .o_older_same        (older_same),
-      .o_op                (op),
+      .o_entry_part        (entry_part),
+      .o_entry_older_same  (entry_older_same),
+      .o_entry_op          (entry_op),
+      .o_stage_eligible    (stage_eligible),
+      .o_stage_onehot      (stage_onehot),
+      .o_stage_part        (stage_part),
+      .o_stage_older_same  (stage_older_same),
+      .o_stage_op          (stage_op),
       .i_issue             (issue),
       .i_pick              (pick),
       .o_valid             (valid),
@@ -200,18 +230,23 @@ module crl_ingress
   crl_ingress_issue #(
       .ENTRIES(ENTRIES)
   ) u_issue (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_weight     (i_config.weight),
-      .i_eligible   (eligible),
-      .i_part_onehot(part_onehot),
-      .i_older_same (older_same),
-      .i_op         (op),
-      .i_grant      (i_grant),
-      .o_issue      (issue),
-      .o_pick       (pick),
-      .o_issue_valid(o_issue_valid),
-      .o_issue_op   (o_issue_op)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_weight          (i_config.weight),
+      .i_eligible        (eligible),
+      .i_part_onehot     (entry_part),
+      .i_older_same      (entry_older_same),
+      .i_op              (entry_op),
+      .i_stage_eligible  (stage_eligible),
+      .i_stage_onehot    (stage_onehot),
+      .i_stage_part      (stage_part),
+      .i_stage_older_same(stage_older_same),
+      .i_stage_op        (stage_op),
+      .i_grant           (i_grant),
+      .o_issue           (issue),
+      .o_pick            (pick),
+      .o_issue_valid     (o_issue_valid),
+      .o_issue_op        (o_issue_op)
   );
 
   crl_ingress_wait #(

@@ -46,8 +46,14 @@ module crl_ingress_accept
     output line_addr_t    o_aw_parked_line,
     output line_addr_t    o_ar_port_line,
     output line_addr_t    o_aw_port_line,
+    output part_t         o_ar_parked_part,
+    output part_t         o_aw_parked_part,
+    output part_t         o_ar_port_part,
+    output part_t         o_aw_port_part,
     output logic          o_take_ar,
     output logic          o_take_aw,
+    output logic          o_alloc_ar,
+    output logic          o_alloc_aw,
 
     // Read tracker
     output logic           o_tracker_alloc_valid,
@@ -124,6 +130,10 @@ module crl_ingress_accept
   assign o_aw_parked_line = aw_skid_r.line;
   assign o_ar_port_line = ar_port_req.line;
   assign o_aw_port_line = aw_port_req.line;
+  assign o_ar_parked_part = ar_skid_r.user.part;
+  assign o_aw_parked_part = aw_skid_r.user.part;
+  assign o_ar_port_part = ar_port_req.user.part;
+  assign o_aw_port_part = aw_port_req.user.part;
 
   // Room checks, made for the parked and the presented request apart, so that the port inputs
   // meet the skid mux only at the end
@@ -161,6 +171,11 @@ module crl_ingress_accept
   assign take_aw = aw_want && (!ar_want || !read_first_r);
   assign o_take_ar = take_ar;
   assign o_take_aw = take_aw;
+
+  // A taken request with AxLEN zero gets a table entry. The length is checked before the skid
+  // mux for the same reason as the room.
+  assign o_alloc_ar = take_ar && (ar_skid_valid_r ? (ar_skid_r.len == '0) : (i_s_arlen == '0));
+  assign o_alloc_aw = take_aw && (aw_skid_valid_r ? (aw_skid_r.len == '0) : (i_s_awlen == '0));
 
   always_comb begin
     read_first_nxt = read_first_r;

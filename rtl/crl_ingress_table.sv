@@ -23,8 +23,14 @@ module crl_ingress_table
     input  line_addr_t                i_aw_parked_line,
     input  line_addr_t                i_ar_port_line,
     input  line_addr_t                i_aw_port_line,
+    input  part_t                     i_ar_parked_part,
+    input  part_t                     i_aw_parked_part,
+    input  part_t                     i_ar_port_part,
+    input  part_t                     i_aw_port_part,
     input  logic                      i_take_ar,
     input  logic                      i_take_aw,
+    input  logic                      i_alloc_ar,
+    input  logic                      i_alloc_aw,
     input  tracker_idx_t              i_tracker_free_index,
     output logic          [PARTS-1:0] o_may_take,
     output table_idx_t                o_free_index,
@@ -34,12 +40,18 @@ module crl_ingress_table
     input table_idx_t i_wdata_entry,
     input line_strb_t i_wdata_strb,
 
-    // Issue
+    // Issue. A read in its first cycle is seen in the read stage register, apart from the entries.
     output logic      [ENTRIES-1:0]              o_eligible,
     output logic      [ENTRIES-1:0][  PARTS-1:0] o_part_onehot,
     output logic      [ENTRIES-1:0][ENTRIES-1:0] o_older,
-    output logic      [ENTRIES-1:0][ENTRIES-1:0] o_older_same,
-    output issue_op_t [ENTRIES-1:0]              o_op,
+    output logic      [ENTRIES-1:0][  PARTS-1:0] o_entry_part,
+    output logic      [ENTRIES-1:0][ENTRIES-1:0] o_entry_older_same,
+    output issue_op_t [ENTRIES-1:0]              o_entry_op,
+    output logic                                 o_stage_eligible,
+    output logic      [ENTRIES-1:0]              o_stage_onehot,
+    output logic      [  PARTS-1:0]              o_stage_part,
+    output logic      [ENTRIES-1:0]              o_stage_older_same,
+    output issue_op_t                            o_stage_op,
     input  logic                                 i_issue,
     input  logic      [ENTRIES-1:0]              i_pick,
 
@@ -64,6 +76,26 @@ module crl_ingress_table
 );
 
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
+  localparam int unsigned SPARE_MAX = ENTRIES - PARTS;
+
+  typedef logic [SPARE_MAX-1:0] spare_t;
+
+  function automatic spare_t spare_step(input spare_t spare, input logic freed, input logic used);
+    if (freed && !used) begin
+      return {spare[SPARE_MAX-2:0], 1'b1};
+    end else if (used && !freed) begin
+      return {1'b0, spare[SPARE_MAX-1:1]};
+    end
+    return spare;
+  endfunction
+
+  // A new entry uses up a spare one unless its partition is empty, and a freed entry becomes
+  // spare unless it leaves its partition empty
+  function automatic spare_t spare_after(
+      input spare_t spare, input logic freed, input logic [PARTS-1:0] part,
+      input logic [PARTS-1:0] empty, input logic [PARTS-1:0] finishing);
+    return spare_step(spare, freed || ((part & finishing) != '0), (part & ~empty) != '0);
+  endfunction
 
   function automatic table_idx_t index_of(input logic [ENTRIES-1:0] onehot);
     table_idx_t index;
@@ -92,8 +124,8 @@ module crl_ingress_table
   logic       [ENTRIES-1:0]              dep_valid_r;
   logic       [ENTRIES-1:0]              dep_valid_nxt;
   logic       [ENTRIES-1:0]              dep_valid_kept;
-  table_idx_t                            dep_index_r      [ENTRIES];
-  table_idx_t                            dep_index_nxt    [ENTRIES];
+  table_idx_t                            dep_index_r        [ENTRIES];
+  table_idx_t                            dep_index_nxt      [ENTRIES];
   issue_op_t  [ENTRIES-1:0]              op_r;
   issue_op_t  [ENTRIES-1:0]              op_nxt;
   logic       [ENTRIES-1:0][  PARTS-1:0] part_onehot_r;
@@ -126,17 +158,21 @@ module crl_ingress_table
   logic       [ENTRIES-1:0]              aw_same_part;
 
   // Occupancy
-  logic       [COUNT_W-1:0]              part_count_r     [  PARTS];
-  logic       [COUNT_W-1:0]              part_count_nxt   [  PARTS];
-  logic       [COUNT_W-1:0]              spare_r;
-  logic       [COUNT_W-1:0]              spare_nxt;
+  logic       [COUNT_W-1:0]              part_count_r       [  PARTS];
+  logic       [COUNT_W-1:0]              part_count_nxt     [  PARTS];
+  logic       [COUNT_W-1:0]              count_now          [  PARTS];
+  logic       [  PARTS-1:0]              alloc_part_r;
+  spare_t                                spare_now;
+  spare_t                                spare_ar_r;
+  spare_t                                spare_aw_r;
+  spare_t                                spare_kept_r;
+  logic                                  alloc_ar_r;
+  logic                                  alloc_aw_r;
   logic       [  PARTS-1:0]              part_empty;
   logic       [  PARTS-1:0]              part_single;
-  logic                                  spare_used;
-  logic                                  ar_spare_used;
-  logic                                  aw_spare_used;
-  logic                                  ar_finish_part;
-  logic                                  aw_finish_part;
+  spare_t                                spare_ar;
+  spare_t                                spare_aw;
+  spare_t                                spare_kept;
   logic                                  spare_freed;
   logic       [  PARTS-1:0]              alloc_part;
   logic       [  PARTS-1:0]              finish_part;
@@ -156,6 +192,10 @@ module crl_ingress_table
   issue_op_t                             aw_op;
   logic       [  PARTS-1:0]              ar_part_onehot;
   logic       [  PARTS-1:0]              aw_part_onehot;
+  logic       [  PARTS-1:0]              ar_parked_part;
+  logic       [  PARTS-1:0]              aw_parked_part;
+  logic       [  PARTS-1:0]              ar_port_part;
+  logic       [  PARTS-1:0]              aw_port_part;
   logic       [ENTRIES-1:0]              ar_line_match;
   logic       [ENTRIES-1:0]              aw_line_match;
   logic       [ENTRIES-1:0]              ar_line_hit;
@@ -171,6 +211,8 @@ module crl_ingress_table
   logic       [ENTRIES-1:0]              issuable_kept;
   logic       [ENTRIES-1:0]              eligible_r;
   logic       [ENTRIES-1:0]              eligible_nxt;
+  logic                                  stage_eligible_r;
+  logic                                  stage_eligible_nxt;
 
   // Registered T3 result
   logic                                  result_valid_r;
@@ -178,22 +220,28 @@ module crl_ingress_table
   logic                                  finish;
   logic       [ENTRIES-1:0]              finish_onehot;
 
-  // Table room per partition. The spare count is the number of free entries beyond one for
-  // every empty partition, kept as a register so that no count sits in front of the acceptance.
+  // Table room per partition. The count registers take a new entry one cycle late, from the
+  // registered partition of the entry, and the counts seen in a cycle add it back, so that the
+  // slot choice only loads a register. The spare count is the number of free entries beyond
+  // one for every empty partition, held as a thermometer code (bit k set while the count is
+  // above k). Its next value is registered for an AR, for an AW and for no new entry, and the
+  // registered slot choice selects among them in the next cycle.
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
-      part_empty[p]  = part_count_r[p] == '0;
-      part_single[p] = part_count_r[p] == COUNT_W'(1);
+      count_now[p]   = part_count_r[p] + COUNT_W'(alloc_part_r[p]);
+      part_empty[p]  = (part_count_r[p] == '0) && !alloc_part_r[p];
+      part_single[p] = count_now[p] == COUNT_W'(1);
     end
   end
 
-  assign o_may_take = part_empty | {PARTS{spare_r != '0}};
+  assign spare_now = alloc_ar_r ? spare_ar_r : (alloc_aw_r ? spare_aw_r : spare_kept_r);
+  assign o_may_take = part_empty | {PARTS{spare_now[0]}};
 
   // New table entry
   assign ar_user = i_ar_req.user;
   assign aw_user = i_aw_req.user;
-  assign alloc_ar = i_take_ar && (i_ar_req.len == '0);
-  assign alloc_aw = i_take_aw && (i_aw_req.len == '0);
+  assign alloc_ar = i_alloc_ar;
+  assign alloc_aw = i_alloc_aw;
   assign alloc = alloc_ar || alloc_aw;
 
   // Lowest free entry
@@ -206,8 +254,13 @@ module crl_ingress_table
   assign free_index = index_of(free_onehot);
   assign o_free_index = free_index;
   assign o_alloc = alloc ? free_onehot : '0;
-  assign ar_part_onehot = PARTS'(1) << ar_user.part;
-  assign aw_part_onehot = PARTS'(1) << aw_user.part;
+  // Partitions are decoded before the skid mux, like the lines
+  assign ar_parked_part = PARTS'(1) << i_ar_parked_part;
+  assign aw_parked_part = PARTS'(1) << i_aw_parked_part;
+  assign ar_port_part = PARTS'(1) << i_ar_port_part;
+  assign aw_port_part = PARTS'(1) << i_aw_port_part;
+  assign ar_part_onehot = i_ar_parked ? ar_parked_part : ar_port_part;
+  assign aw_part_onehot = i_aw_parked ? aw_parked_part : aw_port_part;
 
   // Both channels' fields are built apart, so the slot choice only steers the last mux
   always_comb begin
@@ -257,9 +310,6 @@ module crl_ingress_table
   assign finish = result_valid_r && result_r.done;
   assign finish_onehot = finish ? (ENTRIES'(1) << result_r.entry) : '0;
   assign o_replay = result_valid_r && !result_r.done;
-  assign o_replay_entry = result_r.entry;
-  assign o_replay_kind = result_r.wait_kind;
-  assign o_replay_index = result_r.wait_index;
 
   // An entry whose result is being applied is left out, because the tag pipeline reported
   // that result a cycle earlier
@@ -369,21 +419,32 @@ module crl_ingress_table
 
   // Eligibility. Everything but the in-pipe bit is registered as one flag, and the eligible
   // bit is registered apart as well, so that the issue path starts at one register per entry.
+  // A new entry is eligible at once only as a read without a dependency. Its eligible bit is
+  // held apart from the entry bits for its first cycle, because the issue then takes its fields
+  // from the read's stage register. A staged write is never eligible, since it waits for its
+  // data, so the issue needs no channel bit.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       issuable_kept[i] = valid_kept[i] && data_kept[i] && !dep_valid_kept[i] && i_awake[i];
-      issuable_nxt[i] = free_onehot[i] ? alloc_ar && !ar_line_any : issuable_kept[i];
-      eligible_nxt[i] = free_onehot[i] ? alloc_ar && !ar_line_any :
-          issuable_kept[i] && !in_pipe_kept[i];
+      issuable_nxt[i]  = free_onehot[i] ? alloc_ar && !ar_line_any : issuable_kept[i];
+      eligible_nxt[i]  = !free_onehot[i] && issuable_kept[i] && !in_pipe_kept[i];
     end
   end
 
+  assign stage_eligible_nxt = alloc_ar && !ar_line_any;
+
   assign o_eligible = eligible_r;
+  assign o_entry_part = part_onehot_r;
+  assign o_entry_older_same = older_same_r;
+  assign o_entry_op = op_r;
+  assign o_stage_eligible = stage_eligible_r;
+  assign o_stage_onehot = stage_onehot_r;
+  assign o_stage_part = ar_stage_part_r;
+  assign o_stage_older_same = ar_stage_row_r;
+  assign o_stage_op = ar_stage_op_r;
   assign o_valid = valid_r;
   assign o_part_onehot = part_view;
   assign o_older = older_r;
-  assign o_older_same = older_same_view;
-  assign o_op = op_view;
 
   // Valid entries of the partition of each address channel
   always_comb begin
@@ -395,36 +456,29 @@ module crl_ingress_table
 
   // Occupancy next state. A new entry uses up a spare one unless its partition was empty, and
   // a freed entry becomes spare unless it leaves its partition empty.
-  assign alloc_part = ({PARTS{alloc_ar}} & ar_part_onehot) | ({PARTS{alloc_aw}} & aw_part_onehot);
-  assign finish_part = finish ? part_view[result_r.entry] : '0;
+  assign alloc_part  = ({PARTS{alloc_ar}} & ar_part_onehot) | ({PARTS{alloc_aw}} & aw_part_onehot);
+  // A finishing entry was issued at least four cycles ago, so its partition is in its entry
+  // register and never in the stage register
+  assign finish_part = finish ? part_onehot_r[result_r.entry] : '0;
 
-  // The flags of both channels are ready before the slot choice, which only selects one
-  assign ar_spare_used = (ar_part_onehot & ~part_empty) != '0;
-  assign aw_spare_used = (aw_part_onehot & ~part_empty) != '0;
-  assign ar_finish_part = (ar_part_onehot & finish_part) != '0;
-  assign aw_finish_part = (aw_part_onehot & finish_part) != '0;
-  assign spare_used = (alloc_ar && ar_spare_used) || (alloc_aw && aw_spare_used);
-  assign spare_freed = ((finish_part & ~part_single) != '0) || (alloc_ar && ar_finish_part) ||
-      (alloc_aw && aw_finish_part);
+  assign spare_freed = (finish_part & ~part_single) != '0;
 
-  // The counts one up and one down come from registers, so the allocation only selects
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
-      if (alloc_part[p] && !finish_part[p]) begin
-        part_count_nxt[p] = part_count_r[p] + COUNT_W'(1);
-      end else if (finish_part[p] && !alloc_part[p]) begin
-        part_count_nxt[p] = part_count_r[p] - COUNT_W'(1);
-      end else begin
-        part_count_nxt[p] = part_count_r[p];
-      end
+      part_count_nxt[p] = count_now[p] - COUNT_W'(finish_part[p]);
     end
-    if (spare_freed && !spare_used) begin
-      spare_nxt = spare_r + COUNT_W'(1);
-    end else if (spare_used && !spare_freed) begin
-      spare_nxt = spare_r - COUNT_W'(1);
-    end else begin
-      spare_nxt = spare_r;
-    end
+  end
+
+  // Spare count for the parked and the presented request of each channel and for no new
+  // entry, so that the skid mux and the slot choice only select
+  always_comb begin
+    spare_ar = i_ar_parked ?
+        spare_after(spare_now, spare_freed, ar_parked_part, part_empty, finish_part) :
+        spare_after(spare_now, spare_freed, ar_port_part, part_empty, finish_part);
+    spare_aw = i_aw_parked ?
+        spare_after(spare_now, spare_freed, aw_parked_part, part_empty, finish_part) :
+        spare_after(spare_now, spare_freed, aw_port_part, part_empty, finish_part);
+    spare_kept = spare_step(spare_now, spare_freed, 1'b0);
   end
 
   // Control state
@@ -437,9 +491,15 @@ module crl_ingress_table
       dep_valid_r <= '0;
       issuable_r <= '0;
       eligible_r <= '0;
+      stage_eligible_r <= 1'b0;
       stage_onehot_r <= '0;
       stage_ar_r <= 1'b0;
-      spare_r <= COUNT_W'(ENTRIES - PARTS);
+      spare_ar_r <= '1;
+      spare_aw_r <= '1;
+      spare_kept_r <= '1;
+      alloc_ar_r <= 1'b0;
+      alloc_aw_r <= 1'b0;
+      alloc_part_r <= '0;
       result_valid_r <= 1'b0;
       for (int p = 0; p < PARTS; p++) begin
         part_count_r[p] <= '0;
@@ -452,13 +512,37 @@ module crl_ingress_table
       dep_valid_r <= dep_valid_nxt;
       issuable_r <= issuable_nxt;
       eligible_r <= eligible_nxt;
+      stage_eligible_r <= stage_eligible_nxt;
       stage_onehot_r <= stage_onehot_nxt;
       stage_ar_r <= i_take_ar;
-      spare_r <= spare_nxt;
+      spare_ar_r <= spare_ar;
+      spare_aw_r <= spare_aw;
+      spare_kept_r <= spare_kept;
+      alloc_ar_r <= alloc_ar;
+      alloc_aw_r <= alloc_aw;
+      alloc_part_r <= alloc_part;
       result_valid_r <= i_result_valid;
       part_count_r <= part_count_nxt;
     end
   end
+
+  // The wait unit takes the replay from registers of its own, loaded only with a result, so
+  // that synthesis keeps them apart from the result register and its fan-out into the table.
+  table_idx_t                    replay_entry_r;
+  wait_kind_e                    replay_kind_r;
+  logic       [WAIT_INDEX_W-1:0] replay_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_result_valid) begin
+      replay_entry_r <= i_result.entry;
+      replay_kind_r  <= i_result.wait_kind;
+      replay_index_r <= i_result.wait_index;
+    end
+  end
+
+  assign o_replay_entry = replay_entry_r;
+  assign o_replay_kind  = replay_kind_r;
+  assign o_replay_index = replay_index_r;
 
   // Payload and age order, meaningful only under the valid bits
   always_ff @(posedge i_clk) begin
@@ -477,11 +561,14 @@ module crl_ingress_table
   end
 
 `ifndef SYNTHESIS
+  logic [ENTRIES-1:0] eligible;
   logic [ENTRIES-1:0] dep_ordered;
   logic [ENTRIES-1:0] age_consistent;
   logic [ENTRIES-1:0] part_consistent;
   int                 part_total;
   int                 spare_expected;
+
+  assign eligible = eligible_r | (stage_eligible_r ? stage_onehot_r : '0);
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -489,7 +576,7 @@ module crl_ingress_table
     end
     part_total = 0;
     for (int p = 0; p < PARTS; p++) begin
-      part_total += int'(part_count_r[p]);
+      part_total += int'(count_now[p]);
     end
     spare_expected = int'(ENTRIES) - $countones(valid_r) - $countones(part_empty);
   end
@@ -519,6 +606,16 @@ module crl_ingress_table
     end
   end
 
+  a_table_ar_part :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_take_ar |-> ar_part_onehot == (PARTS'(1) << ar_user.part));
+  a_table_aw_part :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_take_aw |-> aw_part_onehot == (PARTS'(1) << aw_user.part));
+  a_table_alloc_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc_ar == (i_take_ar && (i_ar_req.len == '0)) &&
+          alloc_aw == (i_take_aw && (i_aw_req.len == '0)));
   a_table_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) part_total == $countones(valid_r));
   a_table_alloc_free :
@@ -529,7 +626,9 @@ module crl_ingress_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       alloc |-> o_may_take[i_take_ar ? ar_user.part : aw_user.part]);
   a_table_share :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(spare_r) == spare_expected);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      spare_now
+  ) == spare_expected && (spare_now & (spare_now + SPARE_MAX'(1))) == '0);
   a_single_ar_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ar_line_hit));
   a_single_aw_tail :
@@ -541,15 +640,26 @@ module crl_ingress_table
       issuable_r == (valid_r & data_r & ~dep_valid_r & ~i_asleep));
   a_stage_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (stage_onehot_r & ~valid_r) == '0);
+  a_stage_eligible_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_eligible_r |-> stage_ar_r && (stage_onehot_r != '0));
+  a_stage_eligible_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (eligible_r & stage_onehot_r) == '0);
   a_eligible :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) eligible_r == (issuable_r & ~in_pipe_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) eligible == (issuable_r & ~in_pipe_r));
   a_age_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) age_consistent == '1);
   a_dep_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (dep_ordered & valid_r) == valid_r);
+  a_replay_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_replay |-> replay_entry_r == result_r.entry && replay_kind_r == result_r.wait_kind &&
+          replay_index_r == result_r.wait_index);
   a_result_in_pipe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_result_valid |-> valid_r[i_result.entry] && in_pipe_r[i_result.entry]);
+  a_finish_not_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |-> !stage_onehot_r[result_r.entry]);
   a_done_no_dependency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_result_valid && i_result.done |-> !dep_valid_r[i_result.entry]);

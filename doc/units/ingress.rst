@@ -47,7 +47,7 @@ The ready registers load only after ``i_init_done``, so they rise in the cycle a
 
 Every read that enters, including an error burst, drives ``o_tracker_alloc_valid`` with its ID, partition, error flag and AxLEN, and the entry keeps ``i_tracker_free_index`` as its tracker. A write enters the write queue in the same cycle as the table, so WREADY is never given for an AW that waits in its skid register.
 
-The per-partition "may take" flags come from registers, and the room of the parked and of the presented request of each channel is checked apart, so the port inputs meet the skid mux only at the end. How the table keeps the channel choice away from its payload registers is described under Request table.
+The per-partition "may take" flags come from registers, and the room of the parked and of the presented request of each channel is checked apart, so the port inputs meet the skid mux only at the end. The same holds for AxLEN, which decides whether a taken request also takes a table entry. How the table keeps the channel choice away from its payload registers is described under Request table.
 
 Request table
 ~~~~~~~~~~~~~
@@ -55,6 +55,8 @@ Request table
 The table has 32 entries shared by the 16 partitions. A partition may take an entry if it holds none, or if the free entries outnumber the partitions that hold none. For example, with 20 entries free and 16 partitions empty, a partition that already holds an entry can take another, but with 16 free and 16 empty it must wait, because the 16 free entries are kept for the empty partitions. The counts are taken from registered state, so an entry freed in a cycle can be taken from the next cycle on.
 
 We don't count the empty partitions in every cycle. A spare register holds the free entries minus the empty partitions (16 after reset) and moves by at most one per cycle. A new entry takes a spare one unless its partition was empty, and a freed entry becomes spare unless it leaves its partition empty. A partition may take an entry when it is empty or when the spare count is not zero.
+
+The spare register is kept as a 16-bit thermometer code, with bit k set while the count is above k, so a step is a shift. The next count is worked out for the parked and the presented request of each channel, from partitions decoded before the skid mux, and for no new entry. All three are registered, and in the next cycle the registered slot choice selects the count of the cycle. The partition count registers likewise take a new entry one cycle late, from its registered partition, and the counts seen in a cycle add it back. The acceptance therefore loads only registers and reaches no adder. For example, a read that enters partition 3 in cycle 10, while partition 3 is empty, leaves partition 3's count register at zero in cycle 11, but the count seen in cycle 11 is one and partition 3 is no longer empty.
 
 Each entry holds the issue fields of its request (``issue_op_t``), a one-hot copy of its partition and the state bits below. Queues per partition are not stored as lists. Instead an age matrix records, for every pair of entries, which one is older, and the oldest member of any subset of entries is found with one AND-OR per entry. A second matrix holds the same order restricted to pairs of one partition. It gives the oldest eligible entry of every partition at once, in parallel with the arbiter, which keeps the age compare off the issue path. The global matrix serves the capacity wakes, which pick the oldest waiter across partitions.
 
@@ -79,7 +81,7 @@ Each entry holds the issue fields of its request (``issue_op_t``), a one-hot cop
 
 An entry is eligible when it is valid, has its data, has no dependency, is not in the pipeline and is awake. The eligible bit of every entry is a register of its own, loaded from the next state together with the issue pick of the cycle, so the issue path starts from one register per entry. A second flag holds all of these but the pipeline bit.
 
-The acceptance depends on the address channel inputs, which arrive late in the cycle, so it must not reach the hundreds of payload and age registers of every entry. The fields of the new entry (``issue_op_t``, the partition copy and its row of the partition age matrix) are therefore built for an AR and for an AW in every cycle and loaded into two stage registers, and the acceptance only loads a one-hot register that names the new entry and a bit that names its channel. In the next cycle the staged fields are written into the entry. Every reader of the table (the issue, the hazard compare, the partition counts and the write list for maintenance) sees the entry through a view that takes the staged fields for the entry named by the one-hot register, so a read that enters in cycle c can still issue in cycle c+1. The row and column of the global age matrix only depend on the valid bits and are written directly. The staged row may still name an entry that was freed in the meantime, so the columns of free entries are cleared after the staged row is written.
+The acceptance depends on the address channel inputs, which arrive late in the cycle, so it must not reach the hundreds of payload and age registers of every entry. The fields of the new entry (``issue_op_t``, the partition copy and its row of the partition age matrix) are therefore built for an AR and for an AW in every cycle and loaded into two stage registers, and the acceptance only loads a one-hot register that names the new entry and a bit that names its channel. In the next cycle the staged fields are written into the entry. The hazard compare, the partition counts, the capacity wakes and the write list for maintenance see the entry through a view that takes the staged fields for the entry named by the one-hot register. The issue works differently, as described under Issue, so that a read that enters in cycle c can still issue in cycle c+1 without the channel bit on its path. The row and column of the global age matrix only depend on the valid bits and are written directly. The staged row may still name an entry that was freed in the meantime, so the columns of free entries are cleared after the staged row is written.
 
 The control bits follow the same rule. The next valid, data, dependency, wait and issue-eligibility bits of every entry are first worked out as if nothing were accepted, and the tail bits and the spare count step are prepared once for an AR and once for an AW, so the slot choice only selects the result for the lowest free entry. The same-line hazard is compared for both channels, and for the parked and the presented request of each channel, so the skid mux and the slot choice come after the compare.
 
@@ -110,12 +112,14 @@ A weighted round-robin arbiter picks one partition among those with an eligible 
 
 An entry is issued only in a cycle where ``i_grant`` is high. The chosen fields go into the issue register, so ``o_issue_valid`` and ``o_issue_op`` are valid for exactly one cycle, the cycle after the grant. The arbiter only advances when an entry is actually issued.
 
-The whole issue decision fits in the grant cycle. From the eligible registers it runs through the partition requests, the arbiter, the pick (the oldest eligible entry of a partition whose grant bit matches its one-hot copy) and a 32-way AND-OR of the entry fields into the issue register. The arbiter holds its current partition one-hot and finds the first requester above it and the first requester overall side by side with flat priority masks, so it contains no adder or decoder on the request path and the wrap only selects between the two.
+The whole issue decision fits in the grant cycle. From the eligible registers it runs through the partition requests, the arbiter, the pick (the oldest eligible entry of a partition whose grant bit matches its one-hot copy) and a 33-way AND-OR of the entry fields into the issue register. The arbiter holds its current partition one-hot and finds the first requester above it and the first requester overall side by side with flat priority masks, so it contains no adder or decoder on the request path and the wrap only selects between the two.
+
+The 33rd candidate is a read that entered the table in the cycle before, whose fields are still in the stage register. Only a read can be eligible in that cycle, because a write waits for its data, so the issue takes the fields, the partition copy and the age row from the read's stage register and never looks at the channel bit. The eligible bit of such a read is held in a register of its own, apart from the entry bits, and the candidate is younger than every entry. The issue therefore reads only entry and stage registers, with no per-entry mux between the stage and the entry fields in front of the arbiter. For example, a read that enters entry 5 in cycle 10 is picked in cycle 11 from the read stage register, and from cycle 12 on its fields come from entry 5.
 
 T3 results and replay
 ~~~~~~~~~~~~~~~~~~~~~
 
-The T3 result arrives on ``i_result_valid`` and ``i_result`` four cycles after ``o_issue_valid``. We register it, together with every wake vector of the same cycle, and apply both one cycle later. This keeps the late T3 outputs away from the wake and age logic, and it gives the rule that a wake event in the cycle of a replay also applies to that replay for free. An entry that replays with WAIT_NONE in cycle c can issue again in cycle c + 2.
+The T3 result arrives on ``i_result_valid`` and ``i_result`` four cycles after ``o_issue_valid``. We register it, together with every wake vector of the same cycle, and apply both one cycle later. This keeps the late T3 outputs away from the wake and age logic, and it gives the rule that a wake event in the cycle of a replay also applies to that replay for free. The wait unit takes the replayed entry, wait kind and index from registers of its own, loaded only in cycles with a result, so they are not merged with the result register that the table decodes for its entries. An entry that replays with WAIT_NONE in cycle c can issue again in cycle c + 2.
 
 A done result frees the entry, returns it to its partition's count and clears the dependency of the entry that waits for it. A replay clears the in-pipeline bit and puts the entry to sleep on the named event:
 
@@ -156,7 +160,7 @@ The modules carry concurrent assertions for the invariants that the rest of the 
 * The partition counts add up to the number of valid entries, a new entry never lands on a valid one or in a partition that may not take it, and the spare count equals the free entries minus the empty partitions (which also means it never goes below zero).
 * The one-hot partition copy of every valid entry matches its partition field.
 * At most one entry of a line has the tail bit, and every dependency names a valid, older entry of the same line.
-* The eligible register matches the state bits it is made from, and a picked entry is eligible.
+* The eligible register matches the state bits it is made from, and a picked entry is eligible. A staged candidate is a read, and its entry's own eligible bit is clear.
 * Every T3 result names a valid entry that is in the pipeline, and a done entry has no dependency. A free entry is never asleep.
 * The issue register is loaded only after a grant, and a write data read names an issued entry whose data has arrived.
 * B is held stable while BREADY is low, and WLAST matches the last beat of each burst.
