@@ -437,13 +437,13 @@ module crl_tag_decision
     end
   end
 
+  // The write fields are taken in every cycle and used only under the write enables, so the
+  // T3 decision drives two registers instead of the load enable of the whole write register
   always_ff @(posedge i_clk) begin
-    if (tag_write || state_write || maint_tag_write || maint_state_write) begin
-      t4_set_r <= t3_set;
-      t4_tag_mask_r <= t3_tag_mask;
-      t4_state_r <= t3_maint_r ? maint_state_word : state_word;
-      t4_tag_word_r <= tag_write_valid ? new_tag_word : '0;
-    end
+    t4_set_r <= t3_set;
+    t4_tag_mask_r <= t3_tag_mask;
+    t4_state_r <= t3_maint_r ? maint_state_word : state_word;
+    t4_tag_word_r <= tag_write_valid ? new_tag_word : '0;
   end
 
   // The cast drops the signature field when the predictor is not built

@@ -83,7 +83,7 @@ Stages
    * - T3
      - Check the T2 choice against the op ahead, outcome, resource checks and every command out: result to ingress, MSHR command, WBB command, bank request, prefetch acknowledge, tag and state writes, counters, predictor training, feedback event. These outputs are valid in that cycle only.
    * - T4
-     - Tag and state RAM writes from the register loaded by T3.
+     - Tag and state RAM writes from the register loaded by T3. Its set, mask and words are loaded in every cycle, and only the two write enables depend on the T3 decision.
 
 T3 has room at 425 MHz for the outcome precedence, the resource checks and the command muxes only, so everything that can be worked out from the set's tag and state words is done in T2 and registered. T3 reads registered status of the other units and the registered T2 results.
 
