@@ -15,7 +15,10 @@ module crl_ingress_wait
     input logic [ENTRIES-1:0]              i_valid,
     input logic [ENTRIES-1:0][  PARTS-1:0] i_part_onehot,
     input logic [ENTRIES-1:0][ENTRIES-1:0] i_older,
+    // verilator lint_off UNUSEDSIGNAL
+    // New entries, only checked to be awake
     input logic [ENTRIES-1:0]              i_alloc,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Registered replay result
     input logic                          i_replay,
@@ -123,12 +126,13 @@ module crl_ingress_wait
     end
   end
 
-  // Next wait state
+  // Next wait state. A free entry is always awake, so a new entry needs no term of its own,
+  // which keeps the slot choice off these registers.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       o_awake[i] = woken[i];
       o_asleep[i] = wait_kind_r[i] != WAIT_NONE;
-      wait_kind_nxt[i] = (woken[i] || i_alloc[i]) ? WAIT_NONE : kind_now[i];
+      wait_kind_nxt[i] = woken[i] ? WAIT_NONE : kind_now[i];
       wait_index_nxt[i] = index_now[i];
     end
   end
@@ -164,6 +168,8 @@ module crl_ingress_wait
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_replay |-> i_valid[i_replay_entry]);
   a_free_awake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (~i_valid & o_asleep) == '0);
+  a_new_entry_awake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_alloc & o_asleep) == '0);
 `endif
 
 endmodule

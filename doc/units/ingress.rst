@@ -161,7 +161,7 @@ The modules carry concurrent assertions for the invariants that the rest of the 
 * The one-hot partition copy of every valid entry matches its partition field.
 * At most one entry of a line has the tail bit, and every dependency names a valid, older entry of the same line.
 * The eligible register matches the state bits it is made from, and a picked entry is eligible. A staged candidate is a read, and its entry's own eligible bit is clear.
-* Every T3 result names a valid entry that is in the pipeline, and a done entry has no dependency. A free entry is never asleep.
+* Every T3 result names a valid entry that is in the pipeline, and a done entry has no dependency. A free entry is never asleep, so a new entry starts awake without a wake term of its own.
 * The issue register is loaded only after a grant, and a write data read names an issued entry whose data has arrived.
 * B is held stable while BREADY is low, and WLAST matches the last beat of each burst.
 * ``i_mshr_freed`` has at most one bit set per cycle.
