@@ -102,14 +102,6 @@ Verification gaps
   the writes to one line. The specification gives no bound from a fill to its R beats, so the
   soak's bound of 256 cycles with RREADY high is its own. With mutant m31, which breaks the tag
   pipeline's path for maintenance ops, only RTL assertions fail the soak and its own checks pass.
-- Started from unknown values instead of the random two-state start of ``make test``, the RTL
-  trips six immediate and deferred assertions (in ``crl_tag_choice`` and ``crl_tag_outcome``) at
-  time 0, before reset is first applied, because they read unknown inputs. The WBB's assertions
-  stay off until the first reset. Gate-level runs have no assertions and are not affected. The
-  random two-state start of ``make test SEED=2`` trips two of them as well
-  (``a_join_ways_only_for_builds`` and ``a_line_flags`` in ``crl_tag_choice``, at time 0), so every
-  module of that seed fails on the simulator's exit status although its tests pass. ``make test``
-  runs seed 1, which is clean.
 - The protocol models leave out error fills, maintenance, partitions beyond a requester with no
   allocatable way, replacement, and more than one set or bank.
 

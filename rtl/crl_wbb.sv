@@ -912,10 +912,12 @@ module crl_wbb
 
   // Assertions
 `ifndef SYNTHESIS
-  // Checks start at the first reset, because the state before it is unknown. The flag is
-  // compared four-state, so that it reads as unset before the first reset.
-  logic reset_seen_r;
+  // Checks start at the first reset, because the state before it is unknown or random. The
+  // flag is cleared at time zero, after a random start has filled the state.
+  bit   reset_seen_r;
   logic check_off;
+
+  initial reset_seen_r = 1'b0;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -923,7 +925,7 @@ module crl_wbb
     end
   end
 
-  assign check_off = !i_rst_n || reset_seen_r !== 1'b1;
+  assign check_off = !i_rst_n || !reset_seen_r;
 
   logic [WBB_ENTRIES-1:0] free_state;
 

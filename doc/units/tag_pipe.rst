@@ -83,7 +83,7 @@ Stages
    * - T3
      - Check the T2 choice against the op ahead, outcome, resource checks and every command out: result to ingress, MSHR command, WBB command, bank request, prefetch acknowledge, tag and state writes, counters, predictor training, feedback event. These outputs are valid in that cycle only.
    * - T4
-     - Tag and state RAM writes from the register loaded by T3.
+     - Tag and state RAM writes from the register loaded by T3. Its set, mask and words are loaded in every cycle, and only the two write enables depend on the T3 decision.
 
 T3 has room at 425 MHz for the outcome precedence, the resource checks and the command muxes only, so everything that can be worked out from the set's tag and state words is done in T2 and registered. T3 reads registered status of the other units and the registered T2 results.
 
@@ -91,10 +91,12 @@ Ingress issues in the cycle where ``o_grant`` is high, and the op is in T0 one c
 
 An internal invalidate takes any T0 slot that ingress left empty and no tag write holds. ``o_inval_ready`` is asserted in the cycle it enters T0 and ``o_inval_done_valid`` in the cycle it leaves T3. A maintenance op takes such a slot when no internal op waits, with ``o_maint_grant`` in its T0 cycle. Each of them drops the grant for one cycle when it has waited a cycle, so it gets the slot after next, and a maintenance op and ingress take turns while both wait.
 
+The T0 line drives the address of every tag and state macro, so it is chosen from the offers alone. The ingress op comes first, then a waiting internal invalidate, unless a maintenance op that goes round alone holds T0 (see Maintenance ops), and then the maintenance op. The init-done flag and the tag write check, which decide whether an op enters at all, stay off this select.
+
 Forwarding
 ~~~~~~~~~~
 
-Every op carries the state word of its set down the pipe. The ops in T0, T1 and T2 whose set matches the set of the T4 register take the T4 state word, and a T4 tag write of their set marks them stale. For T0 the word is held and replaces the RAM output in T1, because a state RAM read in the cycle of a write to the same word returns unknown data. For T2 the set compare is made in T1 against the op then in T3, so T2 only needs a 2-to-1 mux in front of the victim choice. The word that T2 works from therefore holds the changes of every op two or more ahead.
+Every op carries the state word of its set down the pipe. The ops in T0, T1 and T2 whose set matches the set of the T4 register take the T4 state word, and a T4 tag write of their set marks them stale. For T0 the word is held and replaces the RAM output in T1, because a state RAM read in the cycle of a write to the same word returns unknown data. The flag and the word are loaded in every cycle rather than with the T0 op, and T1 reads them only under its valid bit. For T2 the set compare is made in T1 against the op then in T3, so T2 only needs a 2-to-1 mux in front of the victim choice. The word that T2 works from therefore holds the changes of every op two or more ahead.
 
 For example, a write hit to way 7 of set S in T3 in cycle 10 writes its state word in cycle 11. A miss to S that was in T0 in cycle 10, with two ops of other sets between them, is in T1 in cycle 11 and takes the word, so its victim choice in cycle 12 sees way 7 dirty.
 
@@ -265,4 +267,4 @@ The event has a single partition field. When the victim's owner differs from the
 Assertions
 ~~~~~~~~~~
 
-The modules check that ingress issues only after a grant, that no lookup reads the tag RAMs in a tag-write cycle, that way hits and MSHR, fill slot and WBB matches are one-hot, that T3 never allocates a pending or non-candidate way, a join line or a join way for an ordinary request, that it never allocates after a state change, limit move or register write that it should have replayed for, and never allocates an MSHR or WBB entry when none is free. The occupancy unit checks that counts never underflow, that an allocation adding a line was decided below its partition's maximum and that a line taken from another partition left that partition above its minimum. Grant must return within 16 cycles of going low.
+The modules check that ingress issues only after a grant, that no lookup reads the tag RAMs in a tag-write cycle, that way hits and MSHR, fill slot and WBB matches are one-hot, that T3 never allocates a pending or non-candidate way, a join line or a join way for an ordinary request, that it never allocates after a state change, limit move or register write that it should have replayed for, and never allocates an MSHR or WBB entry when none is free. The occupancy unit checks that counts never underflow, that an allocation adding a line was decided below its partition's maximum and that a line taken from another partition left that partition above its minimum. Grant must return within 16 cycles of going low. The deferred checks of T2 and T3 (``crl_tag_choice`` and ``crl_tag_outcome``) start at the first reset, because every input may be unknown before it.
