@@ -102,8 +102,6 @@ module crl_mshr_file
   logic         [       MSHRS-1:0] alloc_hit;
   logic         [       MSHRS-1:0] merge_hit;
   logic         [       MSHRS-1:0] merge_read;
-  logic         [       MSHRS-1:0] cmd_select;
-  logic                            cmd_prefetch;
   logic                            merge_prev_r;
 
   // Command applied to the entries one cycle late, of which the entries read most fields
@@ -156,6 +154,11 @@ module crl_mshr_file
   logic                            head_valid;
   logic         [     INDEX_W-1:0] head_mshr;
 
+  // Copy of the queue head, kept so that the take starts from flops without a pointer mux
+  logic                            head_valid_r;
+  logic         [     INDEX_W-1:0] head_mshr_r;
+  logic         [       MSHRS-1:0] head_select_r;
+
   // Fill slot interface
   logic         [  FILL_SLOTS-1:0] slot_free;
   logic                            load_valid_r;
@@ -180,16 +183,6 @@ module crl_mshr_file
   assign merge = i_cmd_valid && (i_cmd.cmd == MSHR_MERGE);
   assign cmd_write = i_cmd_valid && i_cmd.write_target;
   assign cmd_index = INDEX_W'(i_cmd.index);
-  assign promote = merge && i_cmd.promote && cmd_prefetch;
-
-  // Entry reads by one-hot select, so that no index reaches past the last entry
-  always_comb begin
-    cmd_prefetch = 1'b0;
-    for (int m = 0; m < MSHRS; m++) begin
-      cmd_select[m] = cmd_index == INDEX_W'(m);
-      cmd_prefetch |= cmd_select[m] && o_status[m].prefetch;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -215,6 +208,11 @@ module crl_mshr_file
       merge_read[m] = merge_hit[m] && cmd_r.read_target;
     end
   end
+
+  // Promotion of a prefetch entry, found in the cycle the merge is applied. The entry's
+  // prefetch flag still holds its value from before the merge then, and the T3 index is
+  // too late to select it in the command cycle.
+  assign promote = cmd_r.promote && (merge_hit & prefetch_r) != '0;
 
   // Marker done per MSHR
   always_comb begin
@@ -355,8 +353,8 @@ module crl_mshr_file
   // R input queue
   assign o_m_rready = i_rst_n && !(&input_valid_r);
   assign input_push = i_m_rvalid && o_m_rready;
-  assign head_valid = input_valid_r[input_head_r];
-  assign head_mshr  = input_id_r[input_head_r];
+  assign head_valid = head_valid_r;
+  assign head_mshr  = head_mshr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -372,6 +370,25 @@ module crl_mshr_file
         input_valid_r[input_head_r] <= 1'b0;
         input_head_r <= !input_head_r;
       end
+    end
+  end
+
+  // Head copy: the older entry after a pop, else the new beat when the queue runs empty
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+    end else if (input_pop || !head_valid_r) begin
+      head_valid_r <= (input_pop && input_valid_r[!input_head_r]) || input_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (input_pop && input_valid_r[!input_head_r]) begin
+      head_mshr_r   <= input_id_r[!input_head_r];
+      head_select_r <= input_select_r[!input_head_r];
+    end else if ((input_pop || !head_valid_r) && input_push) begin
+      head_mshr_r   <= INDEX_W'(i_m_rid);
+      head_select_r <= MSHRS'(1) << i_m_rid[INDEX_W-1:0];
     end
   end
 
@@ -418,7 +435,7 @@ module crl_mshr_file
 
   // Head entry, read by one-hot select. The select is decoded when the beat is queued, which
   // keeps the decoder off the path from the queue head to the fill slots.
-  assign head_select = input_select_r[input_head_r];
+  assign head_select = head_select_r;
 
   always_comb begin
     head_marked      = 1'b0;
@@ -606,6 +623,12 @@ module crl_mshr_file
   a_head_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid |-> head_select == MSHRS'(1) << head_mshr);
+
+  a_head_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid_r == input_valid_r[input_head_r]
+          && (!head_valid_r || (head_mshr_r == input_id_r[input_head_r]
+              && head_select_r == input_select_r[input_head_r])));
   a_cmd_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> i_init_done);
 

@@ -39,21 +39,19 @@ module crl_mshr_quota
   logic                               more_free_r;
   logic                               more_free_by_two_r;
 
-  // The allocation and promotion come late in the cycle from T3, so they are registered as
-  // they are and counted one cycle later. The permits count the waiting event on top.
+  // The allocation comes late in the cycle from T3, so it is registered as it is and counted
+  // one cycle later. The promotion comes in that later cycle already. The permits count the
+  // waiting events on top.
   logic                               alloc_r;
   logic [     PARTS-1:0]              alloc_hit_r;
   logic                               alloc_prefetch_r;
-  logic                               promote_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       alloc_r     <= 1'b0;
       alloc_hit_r <= '0;
-      promote_r   <= 1'b0;
     end else begin
-      alloc_r   <= i_alloc_valid;
-      promote_r <= i_promote;
+      alloc_r <= i_alloc_valid;
       for (int p = 0; p < PARTS; p++) begin
         alloc_hit_r[p] <= i_alloc_valid && i_alloc_part == part_t'(p);
       end
@@ -95,7 +93,7 @@ module crl_mshr_quota
     if (alloc_r && alloc_prefetch_r) begin
       prefetch_nxt = prefetch_nxt + PREFETCH_W'(1);
     end
-    if (promote_r) begin
+    if (i_promote) begin
       prefetch_nxt = prefetch_nxt - PREFETCH_W'(1);
     end
     if (i_release_valid && i_release_prefetch) begin
@@ -144,7 +142,7 @@ module crl_mshr_quota
     free_enough = (alloc_r && (alloc_hit_r & under_r) == '0) ? more_free_by_two_r : more_free_r;
 
     unique case ({
-      alloc_r && alloc_prefetch_r, promote_r
+      alloc_r && alloc_prefetch_r, i_promote
     })
       2'b10:   prefetch_room = prefetch_r < PREFETCH_W'(PREFETCH_MSHR_MAX - 1);
       2'b01:   prefetch_room = prefetch_r <= PREFETCH_W'(PREFETCH_MSHR_MAX);

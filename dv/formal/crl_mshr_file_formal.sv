@@ -600,7 +600,10 @@ module crl_mshr_file_formal
         && beat_count_r == {1'b0, queue_first} + {1'b0, queue_second}
         && (!queue_first || beat_order_r[0] == u_dut.input_id_r[queue_head])
         && (!queue_second || beat_order_r[1] == u_dut.input_id_r[!queue_head])
-        && !(queue_first && queue_second && u_dut.input_id_r[0] == u_dut.input_id_r[1]);
+        && !(queue_first && queue_second && u_dut.input_id_r[0] == u_dut.input_id_r[1])
+        && u_dut.head_valid_r == queue_first
+        && (!queue_first || (u_dut.head_mshr_r == u_dut.input_id_r[queue_head]
+            && u_dut.head_select_r == u_dut.input_select_r[queue_head]));
     for (int k = 0; k < 2; k++) begin
       queue_ok &= !u_dut.input_valid_r[k]
           || u_dut.input_select_r[k] == MSHRS'(1) << u_dut.input_id_r[k];
