@@ -46,7 +46,7 @@ Every status output is built from registers, so it shows every command of earlie
    * - ``o_freed[m]``
      - entry m is released at the end of this cycle (at most one bit per cycle)
 
-Partition p may allocate when it holds fewer entries than ``mshr_reserve[p]``, or when the free entries outnumber the unmet reservations of all partitions. The second test is the usual "free entries outnumber the other partitions' unmet reservations", simplified for a partition that has no unmet reservation of its own. For example, with 48 entries, partition 0 reserving 8 and holding 2, and partition 1 reserving nothing, partition 0 may always allocate, while partition 1 needs more than 6 free entries. The permits are built from registers only. An allocation or promotion from T3 is stored as it comes and counted in the next cycle, and the permits of that cycle pick the compare that matches the stored event: the partition's count with or without the new entry, and the free entries against the unmet reservations with or without it. Those compares are made one cycle ahead on the counts of the next cycle, so a change of ``mshr_reserve`` through the registers shows in the permits one cycle late. The permits still count every allocation of an earlier cycle.
+Partition p may allocate when it holds fewer entries than ``mshr_reserve[p]``, or when the free entries outnumber the unmet reservations of all partitions. The second test is the usual "free entries outnumber the other partitions' unmet reservations", simplified for a partition that has no unmet reservation of its own. For example, with 48 entries, partition 0 reserving 8 and holding 2, and partition 1 reserving nothing, partition 0 may always allocate, while partition 1 needs more than 6 free entries. The permits are built from registers only. An allocation from T3 is stored as it comes and counted in the next cycle, and the permits of that cycle pick the compare that matches the stored event: the partition's count with or without the new entry, and the free entries against the unmet reservations with or without it. Those compares are made one cycle ahead on the counts of the next cycle, so a change of ``mshr_reserve`` through the registers shows in the permits one cycle late. The permits still count every allocation of an earlier cycle. A promotion is counted in the same cycle as an allocation would be, but we find it only then, from the merge that the entries apply and the entry's prefetch flag, which still holds its value from before the merge. The T3 index arrives too late to select that flag in the command cycle.
 
 Memory reads
 ~~~~~~~~~~~~
@@ -56,7 +56,7 @@ Every allocation queues one memory read, no-allocate entries included. The read 
 Fill beat and release
 ~~~~~~~~~~~~~~~~~~~~~
 
-R beats go into a two-entry input queue. RREADY is high whenever the queue has room, and low during reset. Each queue entry keeps its RID also as a one-hot MSHR select, decoded when the beat is queued, so the head select needs no decoder. An entry whose beat waits in the queue shows ``open`` low, so T3 stops merging into it from the cycle after the R handshake. The beat at the head of the queue, for entry m, is taken in a cycle when all of these hold:
+R beats go into a two-entry input queue. RREADY is high whenever the queue has room, and low during reset. Each queue entry keeps its RID also as a one-hot MSHR select, decoded when the beat is queued, so the head select needs no decoder. The RID and select of the head entry are also kept in their own registers, which load the older entry on a pop or the new beat when the queue runs empty, so the take does not wait for the head pointer mux. An entry whose beat waits in the queue shows ``open`` low, so T3 stops merging into it from the cycle after the R handshake. The beat at the head of the queue, for entry m, is taken in a cycle when all of these hold:
 
 * a fill slot is free,
 * T3 did not merge into m in the previous cycle,
@@ -64,7 +64,7 @@ R beats go into a two-entry input queue. RREADY is high whenever the queue has r
 
 The second rule exists because the line buffer write of that merge happens in this cycle, and the beat reads m's row in the same cycle. T3 cannot merge into m in the cycle of the take, because m is already closed then, so the take depends on registers only.
 
-The taken beat releases m at once. ``o_freed[m]`` pulses, and the lowest free fill slot takes m's line, way, partition, strobe mask, read trackers and the beat's error flag in the same cycle. From the next cycle m is free and the slot is valid in ``o_fill_status``, so a lookup of the line finds the slot instead. The line buffer row is read in the cycle of the take, and one cycle later we form the merged line (the memory data under the inverse of m's strobe mask and the written bytes under the mask) and load it into the slot, which then starts its jobs. A new allocation of m writes the line buffer at the earliest two cycles after the take, after that read. An entry is therefore held for the memory latency plus two cycles (one in the AR register and one in the R input queue). With the 102-cycle memory of ``test_perf.test_streaming_misses`` the slice streams 0.455 lines per cycle (``make test``), short of the 0.47 required, because a freed entry is allocated again two cycles after its release on average.
+The taken beat releases m at once. ``o_freed[m]`` pulses, and the lowest free fill slot takes m's line, way, partition, strobe mask, read trackers and the beat's error flag in the same cycle. From the next cycle m is free and the slot is valid in ``o_fill_status``, so a lookup of the line finds the slot instead. The line buffer row is read in the cycle of the take, and one cycle later we form the merged line (the memory data under the inverse of m's strobe mask and the written bytes under the mask) and load it into the slot, which then starts its jobs. A new allocation of m writes the line buffer at the earliest two cycles after the take, after that read. An entry is therefore held for the memory latency plus at least three cycles: the R input queue, the cycle in which it shows free before T3 can allocate it, and the AR register. With the 102-cycle memory of ``test_perf.test_streaming_misses`` the slice streams 0.4553 lines per cycle (``make test``), short of the 0.4706 required. In that test three of four freed entries are allocated in the cycle after their release, and the fourth five cycles after it, because the waiting reads reach T3 in groups of four between the tag writes of their allocations. The Known issues page, under Missed targets, gives the bound this sets.
 
 Here is an example without back-pressure, with the ALLOC of entry 5 in cycle 10 and a memory latency of 100 cycles:
 
