@@ -18,17 +18,21 @@ Missed targets
      - reason
    * - Streaming misses with a 102-cycle memory (``test_perf.test_streaming_misses``, default and
        lean builds)
-     - 0.4637 lines per cycle against 0.4706 (12.8 GB/s at 425 MHz). Every ARID, and so every
-       MSHR, is used again 104 cycles after its last read, of which 102 pass between AR and fill
-       beat. ``make test``
+     - 0.4553 lines per cycle against 0.4706 (12.8 GB/s at 425 MHz). An ARID, and so its MSHR, is
+       used again every 106 cycles on average and never sooner than 105, of which 102 pass
+       between AR and fill beat. ``make test``
      - 0.4706 lines per cycle from 48 MSHRs needs each MSHR back in use 102 cycles after its
        allocation, which is the memory latency alone, and 48/102 gives 0.47059, just under the
-       0.4706 that the test asks for. The MSHR now shows free in the cycle its beat is taken and
-       is allocated again in that cycle, but the beat still waits one cycle in the R input
-       register and the next read one cycle in the AR register, so 48/104 is the most this
-       structure gives. Taking the beat straight from the R port would start the take after the
-       port's 820 ps input delay, and an AR without its register would drive the port from the
-       late T3 command. Three rounds of changes took the rate from 0.439 to 0.464.
+       0.4706 that the test asks for. An MSHR is held at least three cycles beyond the latency.
+       Its beat waits one cycle in the R input register, the MSHR shows free only in the cycle
+       after its take, and its next read leaves from the AR register one cycle after the
+       allocation. In the test three of four freed MSHRs are allocated again in the cycle after
+       their release and the fourth five cycles after it, because the waiting reads reach T3 in
+       groups of four between the tag writes of their allocations. Showing the MSHR free in the
+       cycle of its take removes that cycle and the groups, but the versions tried added failing
+       paths through T3 in synthesis, so the RTL does not do it. Even then 48/104 is the most
+       that a registered R input and AR output allow. Two rounds of changes took the rate from
+       0.439 to 0.455.
    * - Setup timing at 425 MHz, slow corner
      - Release RTL: worst slack -232 ps at full size (total -23,179 ps, layout estimate +12 ps),
        ``make synth``, and -143 ps at the layout size (total -38,108 ps), ``make synth-small``.

@@ -250,9 +250,8 @@ took 21 to 32 s each, the read tracker tasks 159 to 261 s and the simulation hal
      - Properties
    * - MSHR ``control``
      - prove, k-induction depth 2
-     - ALLOC lands only in a free MSHR or in one that is released in the same cycle. The status
-       (valid, target count, has-read) matches the reference, apart from an MSHR shown free in
-       its release cycle, and never shows more than four targets. A merge lands in an MSHR that is still
+     - ALLOC lands only in a free MSHR. The status (valid, target count, has-read) matches the
+       reference and never shows more than four targets. A merge lands in an MSHR that is still
        valid and is not released in the cycle the merge is applied. No write merges behind a read
        target. An MSHR shows closed from the cycle after its R handshake until it is released.
        The fill beat is never taken in the cycle of a merge into its MSHR or the cycle after.
@@ -263,7 +262,7 @@ took 21 to 32 s each, the read tracker tasks 159 to 261 s and the simulation hal
      - prove, k-induction depth 2
      - One read target, picked by a symbolic tracker index, is delivered on ``o_rdata`` exactly
        once, and only after its MSHR was handed over. Its slot is not freed and its MSHR is not
-       allocated again before the cycle of the hand-over. Exactly one slot turns valid after each hand-over. The
+       allocated again before that. Exactly one slot turns valid after each hand-over. The
        delivered byte, and the byte written to the bank, is the last merged write of that byte
        if there was one and the memory byte otherwise, or zero with SLVERR for an error fill.
        Every fill write goes to the set and way that its MSHR was allocated with.
@@ -338,10 +337,7 @@ the reference with the unit's registers plus the command still pending in ``cmd_
    * - ``ap_beat_queue``
      - The R input queue's head, tail and valid bits agree, its two beats name different MSHRs,
        each row's one-hot select matches its index, and it holds the reference's beats in arrival
-       order. The head copy matches the head row, and a registered early take has a head beat,
-       a free fill slot and the head's marker done. The early flag per MSHR marks the head
-       exactly when the early take is set, and the registered merge flag matches a merge into
-       the head in the last cycle.
+       order.
    * - ``ap_entry_state``
      - An MSHR is busy in the reference exactly when it is valid or its ALLOC is pending, and a
        queued beat belongs to a valid MSHR. The read count never passes the target count, which

@@ -27,7 +27,7 @@ The tag pipeline sends at most one command per cycle from T3, and the file appli
 
 A write target ORs its strobes into the entry's strobe mask at the end of the command cycle. Its data reaches the line buffer (a ``crl_ram_1r1w`` of MSHRS x 512 bits with bit enables) one cycle later, because we keep the late T3 command away from the RAM pins. The read trackers are kept in a list of four, in arrival order.
 
-Every status output is built from registers, so it shows every command of earlier cycles and nothing of the current one. The one exception is the early release of an entry in the cycle of its take, described under Fill beat and release, which a registered flag and the merge of the previous cycle decide.
+Every status output is built from registers, so it shows every command of earlier cycles and nothing of the current one.
 
 .. list-table:: Status outputs
    :header-rows: 1
@@ -44,9 +44,9 @@ Every status output is built from registers, so it shows every command of earlie
    * - ``o_prefetch_ok[p]``
      - ``o_demand_ok[p]`` and fewer than 12 entries hold prefetches
    * - ``o_freed[m]``
-     - entry m is released at the end of this cycle (at most one bit per cycle). It may already show free and be allocated again in this cycle.
+     - entry m is released at the end of this cycle (at most one bit per cycle)
 
-Partition p may allocate when it holds fewer entries than ``mshr_reserve[p]``, or when the free entries outnumber the unmet reservations of all partitions. The second test is the usual "free entries outnumber the other partitions' unmet reservations", simplified for a partition that has no unmet reservation of its own. For example, with 48 entries, partition 0 reserving 8 and holding 2, and partition 1 reserving nothing, partition 0 may always allocate, while partition 1 needs more than 6 free entries. The permits are built from registers only. An allocation from T3 is stored as it comes and counted in the next cycle, and the permits of that cycle pick the compare that matches the stored event: the partition's count with or without the new entry, and the free entries against the unmet reservations with or without it. Those compares are made one cycle ahead on the counts of the next cycle, so a change of ``mshr_reserve`` through the registers shows in the permits one cycle late. The permits still count every allocation of an earlier cycle. A promotion is counted in the same cycle as an allocation would be, but we find it only then, from the merge that the entries apply and the entry's prefetch flag, which still holds its value from before the merge. The T3 index arrives too late to select that flag in the command cycle. An early release (see Fill beat and release) counts in the permits of its take cycle. It adds a free entry, and an unmet unit unless its partition holds more than its reservation, so the permits again only pick among compares made one cycle ahead.
+Partition p may allocate when it holds fewer entries than ``mshr_reserve[p]``, or when the free entries outnumber the unmet reservations of all partitions. The second test is the usual "free entries outnumber the other partitions' unmet reservations", simplified for a partition that has no unmet reservation of its own. For example, with 48 entries, partition 0 reserving 8 and holding 2, and partition 1 reserving nothing, partition 0 may always allocate, while partition 1 needs more than 6 free entries. The permits are built from registers only. An allocation from T3 is stored as it comes and counted in the next cycle, and the permits of that cycle pick the compare that matches the stored event: the partition's count with or without the new entry, and the free entries against the unmet reservations with or without it. Those compares are made one cycle ahead on the counts of the next cycle, so a change of ``mshr_reserve`` through the registers shows in the permits one cycle late. The permits still count every allocation of an earlier cycle. A promotion is counted in the same cycle as an allocation would be, but we find it only then, from the merge that the entries apply and the entry's prefetch flag, which still holds its value from before the merge. The T3 index arrives too late to select that flag in the command cycle.
 
 Memory reads
 ~~~~~~~~~~~~
@@ -64,11 +64,7 @@ R beats go into a two-entry input queue. RREADY is high whenever the queue has r
 
 The second rule exists because the line buffer write of that merge happens in this cycle, and the beat reads m's row in the same cycle. T3 cannot merge into m in the cycle of the take, because m is already closed then, so the take depends on registers only.
 
-The taken beat releases m at once. ``o_freed[m]`` pulses, and the lowest free fill slot takes m's line, way, partition, strobe mask, read trackers and the beat's error flag in the same cycle. From the next cycle m is free and the slot is valid in ``o_fill_status``, so a lookup of the line finds the slot instead. The line buffer row is read in the cycle of the take, and one cycle later we form the merged line (the memory data under the inverse of m's strobe mask and the written bytes under the mask) and load it into the slot, which then starts its jobs.
-
-Most takes are known one cycle ahead, and then m shows free already in the cycle of its take. At the end of every cycle we register whether the entry that will head the queue in the next cycle finds a fill slot (two are free now, or one is free and no beat is taken now) and has its marker done. The head's partition, line, way and no-allocate flag are kept in registers too, loaded whenever a beat becomes the head. In the take cycle m then shows invalid in ``o_status``, counts in ``o_free_any``, ``o_free_index`` and ``o_demand_ok``, and the slot it goes to shows valid in ``o_fill_status`` with m's line. A merge into m in the previous cycle is the only thing that can still delay the take, and it drops the early status as well. The prefetch room leaves the early release out, which at most delays a prefetch by one cycle. T3 can thus allocate m again in its take cycle, and a new allocation writes the line buffer one cycle after the take, after the take's read. The line is never missing from both lists, and m shows invalid for one cycle before a new allocation shows, as T3 expects.
-
-An entry is therefore held for the memory latency plus two cycles, one in the R input queue and one in the AR register. With the 102-cycle memory of ``test_perf.test_streaming_misses`` every entry is used again 104 cycles after its last read, and the slice streams 0.4637 lines per cycle (``make test``), short of the 0.4706 required. The Known issues page, under Missed targets, gives the bound this sets.
+The taken beat releases m at once. ``o_freed[m]`` pulses, and the lowest free fill slot takes m's line, way, partition, strobe mask, read trackers and the beat's error flag in the same cycle. From the next cycle m is free and the slot is valid in ``o_fill_status``, so a lookup of the line finds the slot instead. The line buffer row is read in the cycle of the take, and one cycle later we form the merged line (the memory data under the inverse of m's strobe mask and the written bytes under the mask) and load it into the slot, which then starts its jobs. A new allocation of m writes the line buffer at the earliest two cycles after the take, after that read. An entry is therefore held for the memory latency plus at least three cycles: the R input queue, the cycle in which it shows free before T3 can allocate it, and the AR register. With the 102-cycle memory of ``test_perf.test_streaming_misses`` the slice streams 0.4553 lines per cycle (``make test``), short of the 0.4706 required. In that test three of four freed entries are allocated in the cycle after their release, and the fourth five cycles after it, because the waiting reads reach T3 in groups of four between the tag writes of their allocations. The Known issues page, under Missed targets, gives the bound this sets.
 
 Here is an example without back-pressure, with the ALLOC of entry 5 in cycle 10 and a memory latency of 100 cycles:
 
@@ -83,11 +79,11 @@ Here is an example without back-pressure, with the ALLOC of entry 5 in cycle 10 
    * - 11
      - AR with ARID 5
    * - 111
-     - R beat with RID 5 enters the input queue, and its early take is registered
+     - R beat with RID 5 enters the input queue
    * - 112
-     - beat taken, ``o_freed[5]`` pulses, slot taken, line buffer row read, entry 5 free and the slot valid in the status, ALLOC of entry 5 possible
+     - entry 5 closed in the status, beat taken, ``o_freed[5]`` pulses, slot taken, line buffer row read
    * - 113
-     - merged line loaded into the slot, AR of the new allocation of entry 5
+     - entry 5 free, slot valid in ``o_fill_status``, merged line loaded into the slot
    * - 114
      - slot jobs start (bank write, read data)
 
@@ -113,7 +109,7 @@ The slot stays valid until the invalidate has left T3, so a lookup of the line k
 Timing
 ~~~~~~
 
-The T3 command arrives late in its cycle, so the entries take it one cycle later from a register. In that cycle the status shows the waiting command as if it were applied (a new entry valid and open with its line, way and first target, a merged entry with one more target), and the memory read takes its line from the same view, so the tag pipeline and the AR channel see no difference. The free index leaves the waiting entry out at once. The command index is the matched MSHR whenever the op matched one and the free index otherwise, which T3 knows early, so only the command's valid bit and kind are late. Its write data waits in a register before the line buffer, and the strobe mask is updated with the entry one cycle late. A fill beat cannot be taken in the cycle of a merge or the one after, so it always finds the merged targets and strobes in place. The head of the input queue comes from registers, so the take, the release into the occupancy counts and the slot fields all start from registers, and the 48-way muxes of the head entry select by compare. The load stage copies the head beat whether or not it is taken, so no take signal steers the 512-bit enables. The early take flag and the head fields are formed one cycle ahead from both candidates for the next head, the older queued beat and the beat at the R port, and the pop only picks between them at the end. A merge into that head is compared at the end of the command cycle into a flag of its own, and the early flag is kept once per entry as well, so the early status adds only an AND of two flags to each status bit. The lowest free entry is found both with and without the early release, and the merge flag only picks one of the two results. The timing results are in Synthesis, Results.
+The T3 command arrives late in its cycle, so the entries take it one cycle later from a register. In that cycle the status shows the waiting command as if it were applied (a new entry valid and open with its line, way and first target, a merged entry with one more target), and the memory read takes its line from the same view, so the tag pipeline and the AR channel see no difference. The free index leaves the waiting entry out at once. The command index is the matched MSHR whenever the op matched one and the free index otherwise, which T3 knows early, so only the command's valid bit and kind are late. Its write data waits in a register before the line buffer, and the strobe mask is updated with the entry one cycle late. A fill beat cannot be taken in the cycle of a merge or the one after, so it always finds the merged targets and strobes in place. The head of the input queue comes from registers, so the take, the release into the occupancy counts and the slot fields all start from registers, and the 48-way muxes of the head entry select by compare. The load stage copies the head beat whether or not it is taken, so no take signal steers the 512-bit enables. The timing results are in Synthesis, Results.
 
 Assertions
 ~~~~~~~~~~
@@ -126,10 +122,9 @@ The file checks its inputs and its own state with concurrent assertions:
 * An R beat names an open entry, and a marker names a valid entry of its bank whose marker is still due.
 * The line buffer is never read and written at the same row when a beat is taken.
 * A taken beat names a valid, closed entry whose marker is done and on which no command is being applied.
-* An early release comes with a take in the same cycle, and its registered fields match the head entry. The head copy matches the queue.
 * The AR, read data, write-through, invalidate and fill write outputs hold steady while they wait for ready.
 
 Unit testbench
 ~~~~~~~~~~~~~~
 
-The testbench in ``dv/unit/mshr`` stands in for the tag pipeline, the memory, the banks and the other units, and checks every output against its own model of the allocations. ``make test`` runs every case in the full-size and the layout build with Verilator and ends with a line such as ``11 passed, 0 failed``. The window cases aim merges at entries whose R beat was just offered, and fail unless merges landed both in a cycle where the beat was offered and in the cycle of its handshake, or if any merge landed after the handshake. An entry that the design shows free in its release cycle counts as free in the model's free index and permits for that cycle, and a slot shown early must carry that entry's line, way and no-allocate flag.
+The testbench in ``dv/unit/mshr`` stands in for the tag pipeline, the memory, the banks and the other units, and checks every output against its own model of the allocations. ``make test`` runs every case in the full-size and the layout build with Verilator and ends with a line such as ``11 passed, 0 failed``. The window cases aim merges at entries whose R beat was just offered, and fail unless merges landed both in a cycle where the beat was offered and in the cycle of its handshake, or if any merge landed after the handshake.

@@ -70,7 +70,7 @@ listed in the Known issues document.
 |---|---|---|---|
 | requests accepted per cycle, all hits at random addresses, no backpressure | at least 0.85 | 1.0 | `make test` |
 | unloaded read-hit latency, AR handshake to RVALID | at most 10 cycles | 9 cycles | `make test` |
-| streaming misses with a 102-cycle memory | 0.4706 lines per cycle (12.8 GB/s) | 0.4637 lines per cycle, MSHR reused every 104 cycles (missed) | `make test` |
+| streaming misses with a 102-cycle memory | 0.4706 lines per cycle (12.8 GB/s) | 0.4553 lines per cycle, MSHR reused every 106 cycles (missed) | `make test` |
 | victim hit-rate drop under a streaming aggressor (256-set build) | at most 2 points | 0.0 points | `make isolation` |
 | victim MSHR wait, 99th percentile (256-set build) | at most 8 cycles | 6 cycles | `make isolation` |
 | prefetch level of a low-accuracy core | minimum within two intervals | minimum 1.41 intervals after the accuracy fell | `make test` |
