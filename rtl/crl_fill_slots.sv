@@ -27,12 +27,6 @@ module crl_fill_slots
     input  logic         [TARGET_CNT_W-1:0] i_take_read_count,
     output logic         [  FILL_SLOTS-1:0] o_free,
 
-    // Take of this cycle shown in the status at once
-    input logic       i_early_valid,
-    input line_addr_t i_early_line,
-    input way_t       i_early_way,
-    input logic       i_early_no_allocate,
-
     // Merged line, one cycle after the beat
     input logic       i_load_valid,
     input fill_idx_t  i_load_slot,
@@ -345,12 +339,6 @@ module crl_fill_slots
       o_fill_status[f].line        = line_r[f];
       o_fill_status[f].way         = way_r[f];
       o_fill_status[f].no_allocate = no_allocate_r[f];
-      if (i_early_valid && i_take_slot == fill_idx_t'(f)) begin
-        o_fill_status[f].valid       = 1'b1;
-        o_fill_status[f].line        = i_early_line;
-        o_fill_status[f].way         = i_early_way;
-        o_fill_status[f].no_allocate = i_early_no_allocate;
-      end
     end
   end
 
@@ -361,9 +349,6 @@ module crl_fill_slots
 `ifndef SYNTHESIS
   a_take_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take_valid |-> o_free[i_take_slot]);
-
-  a_early_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_early_valid |-> i_take_valid);
 
   a_load_after_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

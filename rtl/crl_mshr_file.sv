@@ -1,11 +1,10 @@
 // MSHR file: one entry per outstanding line miss, with its targets.
 // The tag pipeline allocates and merges through one command per cycle, and
-// the status it reads back comes from registers. Write targets go into a line
-// buffer RAM. An MSHR closes to merges once its fill beat is queued. The beat
-// is taken, once the victim marker is done and no merge is still on its way,
-// by a free fill slot, which takes the MSHR's fields, and the MSHR is released
-// in that cycle. A take known one cycle ahead shows the MSHR free already in
-// the take cycle, so that T3 can allocate it again at once.
+// every status bit it reads back comes from registers. Write targets go into
+// a line buffer RAM. An MSHR closes to merges once its fill beat is queued.
+// The beat is taken, once the victim marker is done and no merge is still on
+// its way, by a free fill slot, which takes the MSHR's fields, and the MSHR is
+// released in that cycle.
 module crl_mshr_file
   import crl_pkg::*;
 #(
@@ -81,16 +80,16 @@ module crl_mshr_file
   logic         [       MSHRS-1:0] valid_r;
   logic         [       MSHRS-1:0] queued;
   logic         [       MSHRS-1:0] marked_r;
-  line_addr_t                      line_r              [MSHRS];
-  logic         [    WAY_BITS-1:0] way_r               [MSHRS];
+  line_addr_t                      line_r             [MSHRS];
+  logic         [    WAY_BITS-1:0] way_r              [MSHRS];
   logic         [       MSHRS-1:0] no_allocate_r;
   logic         [       MSHRS-1:0] prefetch_r;
-  part_t                           part_r              [MSHRS];
-  core_t                           core_r              [MSHRS];
-  logic         [TARGET_CNT_W-1:0] targets_r           [MSHRS];
-  logic         [TARGET_CNT_W-1:0] reads_r             [MSHRS];
-  tracker_idx_t [MSHR_TARGETS-1:0] trackers_r          [MSHRS];
-  line_strb_t                      strb_r              [MSHRS];
+  part_t                           part_r             [MSHRS];
+  core_t                           core_r             [MSHRS];
+  logic         [TARGET_CNT_W-1:0] targets_r          [MSHRS];
+  logic         [TARGET_CNT_W-1:0] reads_r            [MSHRS];
+  tracker_idx_t [MSHR_TARGETS-1:0] trackers_r         [MSHRS];
+  line_strb_t                      strb_r             [MSHRS];
 
   // Tag pipeline command
   logic                            alloc;
@@ -98,7 +97,7 @@ module crl_mshr_file
   logic                            cmd_write;
   logic                            promote;
   logic         [     INDEX_W-1:0] cmd_index;
-  logic         [     INDEX_W-1:0] marker_index        [BANKS];
+  logic         [     INDEX_W-1:0] marker_index       [BANKS];
   logic         [       MSHRS-1:0] cmd_hit;
   logic         [       MSHRS-1:0] alloc_hit;
   logic         [       MSHRS-1:0] merge_hit;
@@ -111,7 +110,7 @@ module crl_mshr_file
   // verilator lint_off UNUSEDSIGNAL
   mshr_cmd_t                       cmd_r;
   // verilator lint_on UNUSEDSIGNAL
-  line_addr_t                      status_line         [MSHRS];
+  line_addr_t                      status_line        [MSHRS];
   logic         [     INDEX_W-1:0] merge_prev_index_r;
 
   // Fill beat and hand-over
@@ -144,9 +143,9 @@ module crl_mshr_file
 
   // R input queue
   logic         [       BEATS-1:0] input_valid_r;
-  logic         [     INDEX_W-1:0] input_id_r          [BEATS];
-  logic         [       MSHRS-1:0] input_select_r      [BEATS];
-  line_data_t                      input_data_r        [BEATS];
+  logic         [     INDEX_W-1:0] input_id_r         [BEATS];
+  logic         [       MSHRS-1:0] input_select_r     [BEATS];
+  line_data_t                      input_data_r       [BEATS];
   logic         [       BEATS-1:0] input_error_r;
   logic                            input_head_r;
   logic                            input_tail_r;
@@ -159,37 +158,6 @@ module crl_mshr_file
   logic                            head_valid_r;
   logic         [     INDEX_W-1:0] head_mshr_r;
   logic         [       MSHRS-1:0] head_select_r;
-  logic                            head_valid_nxt;
-  logic         [     INDEX_W-1:0] head_mshr_nxt;
-  logic         [       MSHRS-1:0] head_select_nxt;
-
-  // Take of the next head foreseen one cycle ahead, and its fields for the early status
-  logic                            slot_room_next;
-  logic                            early_take_r;
-  logic         [       MSHRS-1:0] early_select_r;
-  logic                            early_block_r;
-  part_t                           early_part_r;
-  line_addr_t                      early_line_r;
-  way_t                            early_way_r;
-  logic                            early_no_allocate_r;
-  logic                            early_free;
-  logic         [       MSHRS-1:0] early_select;
-
-  // Next head candidates: the older queued beat, or the beat at the R port
-  logic                            next_from_other;
-  logic                            next_from_port;
-  logic         [       MSHRS-1:0] other_select;
-  logic         [       MSHRS-1:0] port_select;
-  logic                            other_marked;
-  logic                            port_marked;
-  part_t                           other_part;
-  part_t                           port_part;
-  line_addr_t                      other_line;
-  line_addr_t                      port_line;
-  way_t                            other_way;
-  way_t                            port_way;
-  logic                            other_no_allocate;
-  logic                            port_no_allocate;
 
   // Fill slot interface
   logic         [  FILL_SLOTS-1:0] slot_free;
@@ -406,32 +374,22 @@ module crl_mshr_file
   end
 
   // Head copy: the older entry after a pop, else the new beat when the queue runs empty
-  always_comb begin
-    head_valid_nxt  = head_valid_r;
-    head_mshr_nxt   = head_mshr_r;
-    head_select_nxt = head_select_r;
-    if (input_pop && input_valid_r[!input_head_r]) begin
-      head_valid_nxt  = 1'b1;
-      head_mshr_nxt   = input_id_r[!input_head_r];
-      head_select_nxt = input_select_r[!input_head_r];
-    end else if (input_pop || !head_valid_r) begin
-      head_valid_nxt  = input_push;
-      head_mshr_nxt   = INDEX_W'(i_m_rid);
-      head_select_nxt = MSHRS'(1) << i_m_rid[INDEX_W-1:0];
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_valid_r <= 1'b0;
-    end else begin
-      head_valid_r <= head_valid_nxt;
+    end else if (input_pop || !head_valid_r) begin
+      head_valid_r <= (input_pop && input_valid_r[!input_head_r]) || input_push;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    head_mshr_r   <= head_mshr_nxt;
-    head_select_r <= head_select_nxt;
+    if (input_pop && input_valid_r[!input_head_r]) begin
+      head_mshr_r   <= input_id_r[!input_head_r];
+      head_select_r <= input_select_r[!input_head_r];
+    end else if ((input_pop || !head_valid_r) && input_push) begin
+      head_mshr_r   <= INDEX_W'(i_m_rid);
+      head_select_r <= MSHRS'(1) << i_m_rid[INDEX_W-1:0];
+    end
   end
 
   // MSHRs whose beat waits in the queue
@@ -502,97 +460,6 @@ module crl_mshr_file
     end
   end
 
-  // Early release
-  // When the next head will find a free slot and its marker done, its MSHR shows free and its
-  // slot shows valid already in the cycle of the take, so that T3 can allocate the MSHR again
-  // at once. Only a merge in this cycle can still hold the take back. We register that case
-  // from the late T3 command into early_block_r rather than use head_merged, whose compare
-  // would sit in front of the status outputs.
-  assign slot_room_next = ((slot_free & (slot_free - FILL_SLOTS'(1))) != '0)
-      || (slot_any_free && !beat_take);
-
-  // Both candidates are read before the pop picks one, which keeps the take off the muxes
-  assign next_from_other = input_pop && input_valid_r[!input_head_r];
-  assign next_from_port = !next_from_other && (input_pop || !head_valid_r);
-  assign other_select = input_select_r[!input_head_r];
-  assign port_select = MSHRS'(1) << i_m_rid[INDEX_W-1:0];
-
-  always_comb begin
-    other_marked      = 1'b0;
-    port_marked       = 1'b0;
-    other_part        = '0;
-    port_part         = '0;
-    other_line        = '0;
-    port_line         = '0;
-    other_way         = '0;
-    port_way          = '0;
-    other_no_allocate = 1'b0;
-    port_no_allocate  = 1'b0;
-    for (int m = 0; m < MSHRS; m++) begin
-      other_marked |= other_select[m] && (marked_r[m] || marker_seen[m]);
-      port_marked |= port_select[m] && (marked_r[m] || marker_seen[m]);
-      other_part |= part_r[m] & {$bits(part_t) {other_select[m]}};
-      port_part |= part_r[m] & {$bits(part_t) {port_select[m]}};
-      other_line |= line_r[m] & {$bits(line_addr_t) {other_select[m]}};
-      port_line |= line_r[m] & {$bits(line_addr_t) {port_select[m]}};
-      other_way |= way_t'(way_r[m]) & {$bits(way_t) {other_select[m]}};
-      port_way |= way_t'(way_r[m]) & {$bits(way_t) {port_select[m]}};
-      other_no_allocate |= no_allocate_r[m] && other_select[m];
-      port_no_allocate |= no_allocate_r[m] && port_select[m];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      early_take_r <= 1'b0;
-    end else if (next_from_other) begin
-      early_take_r <= slot_room_next && other_marked;
-    end else if (next_from_port) begin
-      early_take_r <= slot_room_next && input_push && port_marked;
-    end else begin
-      early_take_r <= slot_room_next && head_valid_r && head_marked;
-    end
-  end
-
-  // The same flag per MSHR, so that no single flag fans out to every status bit
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      early_select_r <= '0;
-    end else if (next_from_other) begin
-      early_select_r <= other_select & {MSHRS{slot_room_next && other_marked}};
-    end else if (next_from_port) begin
-      early_select_r <= port_select & {MSHRS{slot_room_next && input_push && port_marked}};
-    end else begin
-      early_select_r <= head_select_r & {MSHRS{slot_room_next && head_valid_r && head_marked}};
-    end
-  end
-
-  // Fields of the head, loaded whenever a new beat becomes the head
-  always_ff @(posedge i_clk) begin
-    if (next_from_other) begin
-      early_part_r        <= other_part;
-      early_line_r        <= other_line;
-      early_way_r         <= other_way;
-      early_no_allocate_r <= other_no_allocate;
-    end else if (next_from_port) begin
-      early_part_r        <= port_part;
-      early_line_r        <= port_line;
-      early_way_r         <= port_way;
-      early_no_allocate_r <= port_no_allocate;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      early_block_r <= 1'b0;
-    end else begin
-      early_block_r <= merge && cmd_index == head_mshr_nxt;
-    end
-  end
-
-  assign early_free = early_take_r && !early_block_r;
-  assign early_select = early_select_r & {MSHRS{!early_block_r}};
-
   // The line buffer is read for the head beat whether or not it is taken
   assign buffer_rd = head_valid;
   assign buffer_rd_index = head_mshr;
@@ -654,8 +521,6 @@ module crl_mshr_file
       .i_alloc_part      (i_cmd.part),
       .i_alloc_prefetch  (i_cmd.prefetch),
       .i_promote         (promote),
-      .i_early_valid     (early_free),
-      .i_early_part      (early_part_r),
       .i_release_valid   (beat_take),
       .i_release_part    (head_part),
       .i_release_prefetch(head_prefetch),
@@ -664,35 +529,16 @@ module crl_mshr_file
   );
 
   // Status
-  // The lowest free entry is found with and without the early release, and the merge flag
-  // only picks one at the end.
-  logic      [MSHRS-1:0] free_plain;
-  logic                  free_any_plain;
-  logic                  free_any_early;
-  mshr_idx_t             free_index_plain;
-  mshr_idx_t             free_index_early;
-
   always_comb begin
-    free_any_plain   = 1'b0;
-    free_any_early   = 1'b0;
-    free_index_plain = '0;
-    free_index_early = '0;
+    o_free_any   = 1'b0;
+    o_free_index = '0;
     for (int m = MSHRS - 1; m >= 0; m--) begin
-      free_plain[m] = !valid_r[m] && !alloc_hit[m];
-      if (free_plain[m]) begin
-        free_any_plain   = 1'b1;
-        free_index_plain = mshr_idx_t'(m);
-      end
-      // An early entry is valid and never the target of the pending command
-      if (free_plain[m] || early_select_r[m]) begin
-        free_any_early   = 1'b1;
-        free_index_early = mshr_idx_t'(m);
+      if (!valid_r[m] && !alloc_hit[m]) begin
+        o_free_any   = 1'b1;
+        o_free_index = mshr_idx_t'(m);
       end
     end
   end
-
-  assign o_free_any   = early_block_r ? free_any_plain : free_any_early;
-  assign o_free_index = early_block_r ? free_index_plain : free_index_early;
 
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
@@ -703,7 +549,7 @@ module crl_mshr_file
   // The command of the last cycle shows in the status as if it were applied already
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
-      o_status[m].valid       = valid_r[m] && !early_select[m];
+      o_status[m].valid       = valid_r[m];
       o_status[m].line        = line_r[m];
       o_status[m].way         = way_t'(way_r[m]);
       o_status[m].no_allocate = no_allocate_r[m];
@@ -736,44 +582,40 @@ module crl_mshr_file
   crl_fill_slots #(
       .SETS(SETS)
   ) u_fill_slots (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_take_valid       (beat_take),
-      .i_take_slot        (beat_slot),
-      .i_take_line        (head_line),
-      .i_take_way         (head_way),
-      .i_take_no_allocate (head_no_allocate),
-      .i_take_part        (head_part),
-      .i_take_error       (input_error_r[input_head_r]),
-      .i_take_strb        (head_strb),
-      .i_take_reads       (head_reads),
-      .i_take_read_count  (head_read_count),
-      .i_early_valid      (early_free),
-      .i_early_line       (early_line_r),
-      .i_early_way        (early_way_r),
-      .i_early_no_allocate(early_no_allocate_r),
-      .o_free             (slot_free),
-      .i_load_valid       (load_valid_r),
-      .i_load_slot        (load_slot_r),
-      .i_load_data        (load_data),
-      .o_fill_status      (o_fill_status),
-      .o_fill_freed       (o_fill_freed),
-      .o_fill_wr_valid    (o_fill_wr_valid),
-      .o_fill_wr          (o_fill_wr),
-      .i_fill_wr_ready    (i_fill_wr_ready),
-      .o_rdata_valid      (o_rdata_valid),
-      .o_rdata            (o_rdata),
-      .i_rdata_ready      (i_rdata_ready),
-      .o_wt_valid         (o_wt_valid),
-      .o_wt               (o_wt),
-      .i_wt_ready         (i_wt_ready),
-      .o_inval_valid      (o_inval_valid),
-      .o_inval            (o_inval),
-      .i_inval_ready      (i_inval_ready),
-      .i_inval_done_valid (i_inval_done_valid),
-      .i_inval_done_slot  (i_inval_done_slot),
-      .o_fill_error_valid (o_fill_error_valid),
-      .o_fill_error_line  (o_fill_error_line)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_take_valid      (beat_take),
+      .i_take_slot       (beat_slot),
+      .i_take_line       (head_line),
+      .i_take_way        (head_way),
+      .i_take_no_allocate(head_no_allocate),
+      .i_take_part       (head_part),
+      .i_take_error      (input_error_r[input_head_r]),
+      .i_take_strb       (head_strb),
+      .i_take_reads      (head_reads),
+      .i_take_read_count (head_read_count),
+      .o_free            (slot_free),
+      .i_load_valid      (load_valid_r),
+      .i_load_slot       (load_slot_r),
+      .i_load_data       (load_data),
+      .o_fill_status     (o_fill_status),
+      .o_fill_freed      (o_fill_freed),
+      .o_fill_wr_valid   (o_fill_wr_valid),
+      .o_fill_wr         (o_fill_wr),
+      .i_fill_wr_ready   (i_fill_wr_ready),
+      .o_rdata_valid     (o_rdata_valid),
+      .o_rdata           (o_rdata),
+      .i_rdata_ready     (i_rdata_ready),
+      .o_wt_valid        (o_wt_valid),
+      .o_wt              (o_wt),
+      .i_wt_ready        (i_wt_ready),
+      .o_inval_valid     (o_inval_valid),
+      .o_inval           (o_inval),
+      .i_inval_ready     (i_inval_ready),
+      .i_inval_done_valid(i_inval_done_valid),
+      .i_inval_done_slot (i_inval_done_slot),
+      .o_fill_error_valid(o_fill_error_valid),
+      .o_fill_error_line (o_fill_error_line)
   );
 
   // Assertions
@@ -781,22 +623,6 @@ module crl_mshr_file
   a_head_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid |-> head_select == MSHRS'(1) << head_mshr);
-
-  a_early_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) early_free |-> beat_take);
-
-  a_early_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      early_select_r == (head_select_r & {MSHRS{early_take_r}}));
-
-  a_early_block :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_valid |-> early_block_r == head_merged);
-
-  a_early_fields :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_valid |-> early_part_r == head_part && early_line_r == head_line
-          && early_way_r == head_way && early_no_allocate_r == head_no_allocate);
 
   a_head_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

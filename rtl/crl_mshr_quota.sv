@@ -13,8 +13,6 @@ module crl_mshr_quota
     input part_t i_alloc_part,
     input logic  i_alloc_prefetch,
     input logic  i_promote,
-    input logic  i_early_valid,
-    input part_t i_early_part,
     input logic  i_release_valid,
     input part_t i_release_part,
     input logic  i_release_prefetch,
@@ -38,10 +36,8 @@ module crl_mshr_quota
   // Compares of the counts, made one cycle ahead
   logic [     PARTS-1:0]              under_r;
   logic [     PARTS-1:0]              under_after_alloc_r;
-  logic [     PARTS-1:0]              over_r;
   logic                               more_free_r;
   logic                               more_free_by_two_r;
-  logic                               more_free_less_one_r;
 
   // The allocation comes late in the cycle from T3, so it is registered as it is and counted
   // one cycle later. The promotion comes in that later cycle already. The permits count the
@@ -123,14 +119,11 @@ module crl_mshr_quota
     for (int p = 0; p < PARTS; p++) begin
       under_r[p] <= held_nxt[p] < COUNT_W'(i_reserve[p]);
       under_after_alloc_r[p] <= (UNMET_W'(held_nxt[p]) + UNMET_W'(1)) < UNMET_W'(i_reserve[p]);
-      over_r[p] <= held_nxt[p] > COUNT_W'(i_reserve[p]);
     end
     if (release_gains) begin
-      more_free_less_one_r <= UNMET_W'(free_kept) + UNMET_W'(2) > unmet_nxt;
       more_free_r <= UNMET_W'(free_kept) + UNMET_W'(1) > unmet_nxt;
       more_free_by_two_r <= UNMET_W'(free_kept) > unmet_nxt;
     end else begin
-      more_free_less_one_r <= UNMET_W'(free_kept) + UNMET_W'(1) > unmet_nxt;
       more_free_r <= UNMET_W'(free_kept) > unmet_nxt;
       more_free_by_two_r <= UNMET_W'(free_kept) > unmet_nxt + UNMET_W'(1);
     end
@@ -142,39 +135,11 @@ module crl_mshr_quota
   // The waiting allocation takes one free MSHR, and it also meets one unit of
   // reservation if its partition was under its own, so the permits pick the
   // compare that matches the waiting event.
-  // An early release adds one free MSHR, and one unit of unmet reservation unless its
-  // partition holds more than its reservation. The prefetch room leaves it out, which only
-  // delays a prefetch by a cycle.
-  logic             free_enough;
-  logic             prefetch_room;
-  logic             alloc_takes;
-  logic             early_gains;
-  logic [PARTS-1:0] early_hit;
-  logic [PARTS-1:0] over_now;
-  logic [PARTS-1:0] under_now;
+  logic free_enough;
+  logic prefetch_room;
 
   always_comb begin
-    alloc_takes = alloc_r && (alloc_hit_r & under_r) == '0;
-    for (int p = 0; p < PARTS; p++) begin
-      early_hit[p] = i_early_valid && i_early_part == part_t'(p);
-      over_now[p]  = alloc_hit_r[p] ? !under_r[p] : over_r[p];
-      unique case ({
-        alloc_hit_r[p], early_hit[p]
-      })
-        2'b10:   under_now[p] = under_after_alloc_r[p];
-        2'b01:   under_now[p] = !over_r[p];
-        default: under_now[p] = under_r[p];
-      endcase
-    end
-    early_gains = (early_hit & over_now) != '0;
-
-    unique case ({
-      alloc_takes, early_gains
-    })
-      2'b10:   free_enough = more_free_by_two_r;
-      2'b01:   free_enough = more_free_less_one_r;
-      default: free_enough = more_free_r;
-    endcase
+    free_enough = (alloc_r && (alloc_hit_r & under_r) == '0) ? more_free_by_two_r : more_free_r;
 
     unique case ({
       alloc_r && alloc_prefetch_r, i_promote
@@ -185,7 +150,7 @@ module crl_mshr_quota
     endcase
 
     for (int p = 0; p < PARTS; p++) begin
-      o_demand_ok[p]   = under_now[p] || free_enough;
+      o_demand_ok[p]   = (alloc_hit_r[p] ? under_after_alloc_r[p] : under_r[p]) || free_enough;
       o_prefetch_ok[p] = o_demand_ok[p] && prefetch_room;
     end
   end
@@ -201,11 +166,7 @@ module crl_mshr_quota
 
   a_alloc_has_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_alloc_valid |-> UNMET_W'(free_r) + UNMET_W'(i_early_valid) > UNMET_W'(alloc_r));
-
-  a_early_has_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_early_valid |-> i_release_valid && i_release_part == i_early_part);
+      i_alloc_valid |-> free_r > COUNT_W'(alloc_r));
 
   a_release_has_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -228,7 +228,7 @@ module crl_mshr_file_formal
 
   always_comb begin
     slot_any_free = 1'b0;
-    for (int f = 0; f < FILL_SLOTS; f++) slot_any_free |= !u_dut.u_fill_slots.valid_r[f];
+    for (int f = 0; f < FILL_SLOTS; f++) slot_any_free |= !o_fill_status[f].valid;
     for (int m = 0; m < MSHRS; m++) begin
       beat_head[m] = beat_count_r != '0 && beat_order_r[0] == INDEX_W'(m);
       retire_ready[m] = busy_r[m] && marked_r[m] && beat_head[m] && !o_freed[m];
@@ -340,7 +340,7 @@ module crl_mshr_file_formal
     end
     expect_byte = written_r[freed_index] ? written_byte_r[freed_index] : fill_byte_r[freed_index];
     for (int f = 0; f < FILL_SLOTS; f++)
-    slot_rise[f] = u_dut.u_fill_slots.valid_r[f] && !slot_valid_prev_r[f];
+    slot_rise[f] = o_fill_status[f].valid && !slot_valid_prev_r[f];
   end
 
   // Expected slot contents, valid from the cycle the slot turns valid
@@ -403,7 +403,7 @@ module crl_mshr_file_formal
         slot_way_r[f]  <= '0;
       end
     end else begin
-      for (int f = 0; f < FILL_SLOTS; f++) slot_valid_prev_r[f] <= u_dut.u_fill_slots.valid_r[f];
+      for (int f = 0; f < FILL_SLOTS; f++) slot_valid_prev_r[f] <= o_fill_status[f].valid;
       handover_r       <= o_freed != '0;
       handover_track_r <= track_state_r == TRACK_MSHR && o_freed[track_mshr_r];
       handover_byte_r  <= expect_byte;
@@ -603,12 +603,7 @@ module crl_mshr_file_formal
         && !(queue_first && queue_second && u_dut.input_id_r[0] == u_dut.input_id_r[1])
         && u_dut.head_valid_r == queue_first
         && (!queue_first || (u_dut.head_mshr_r == u_dut.input_id_r[queue_head]
-            && u_dut.head_select_r == u_dut.input_select_r[queue_head]))
-        && (!u_dut.early_take_r || (queue_first && u_dut.slot_free != '0
-            && (u_dut.head_select_r & u_dut.marked_r) != '0))
-        && (!queue_first || u_dut.early_block_r == (u_dut.merge_prev_r
-            && u_dut.merge_prev_index_r == u_dut.head_mshr_r))
-        && u_dut.early_select_r == (u_dut.head_select_r & {MSHRS{u_dut.early_take_r}});
+            && u_dut.head_select_r == u_dut.input_select_r[queue_head]));
     for (int k = 0; k < 2; k++) begin
       queue_ok &= !u_dut.input_valid_r[k]
           || u_dut.input_select_r[k] == MSHRS'(1) << u_dut.input_id_r[k];
@@ -714,7 +709,7 @@ module crl_mshr_file_formal
 
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
-      status_ok[m] = (o_status[m].valid || u_dut.early_select[m]) == busy_r[m]
+      status_ok[m] = o_status[m].valid == busy_r[m]
           && (!busy_r[m] || (o_status[m].targets == targets_r[m]
                              && o_status[m].has_read == has_read_r[m]
                              && o_status[m].targets <= TARGET_CNT_W'(MSHR_TARGETS)));
@@ -745,7 +740,7 @@ module crl_mshr_file_formal
     ap_retire_wait :
     assert property (@(posedge i_clk) !i_rst_n || &retire_wait_ok);
     ap_alloc_free :
-    assert property (@(posedge i_clk) !i_rst_n || !alloc || !busy_r[cmd_index] || o_freed[cmd_index]);
+    assert property (@(posedge i_clk) !i_rst_n || !alloc || !busy_r[cmd_index]);
     ap_status :
     assert property (@(posedge i_clk) !i_rst_n || &status_ok);
     ap_merge_lands :
@@ -777,7 +772,7 @@ module crl_mshr_file_formal
     assert property (@(posedge i_clk) !i_rst_n || (handover_r ? rise_one : slot_rise == '0));
     ap_track_not_reused :
     assert property (@(posedge i_clk) !i_rst_n || track_state_r != TRACK_MSHR
-        || !alloc_hit[track_mshr_r] || o_freed[track_mshr_r]);
+        || !alloc_hit[track_mshr_r]);
     ap_track_kept :
     assert property (@(posedge i_clk) !i_rst_n || &slot_kept);
     ap_track_once :
@@ -795,7 +790,7 @@ module crl_mshr_file_formal
   logic track_lost;
 
   assign track_lost = !slot_kept[track_slot]
-      || (track_state_r == TRACK_MSHR && alloc_hit[track_mshr_r] && !o_freed[track_mshr_r]);
+      || (track_state_r == TRACK_MSHR && alloc_hit[track_mshr_r]);
 
   a_track_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -836,10 +831,9 @@ module crl_mshr_file_formal
     a_track_mshr :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r[m] |-> track_mshr_ok[m]);
     a_alloc_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_hit[m] |-> !busy_r[m] || o_freed[m]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_hit[m] |-> !busy_r[m]);
     a_freed_status :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_freed[m] && !alloc_hit[m] |=> !o_status[m].valid);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_freed[m] |=> !o_status[m].valid);
     a_target_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         merge_hit[m] |=> o_status[m].targets == $past(

@@ -232,7 +232,6 @@ module tb_mshr_file
   int         stat_alloc = 0;
   int         stat_merge = 0;
   int         stat_promote = 0;
-  int         stat_early = 0;
   int         stat_error_fill = 0;
   int         stat_write_through = 0;
   int         stat_reads = 0;
@@ -263,42 +262,18 @@ module tb_mshr_file
         && (r_error_logged[rec] || !r_error[rec]);
   endfunction
 
-  logic [MSHRS-1:0] released_early;
-
-  task automatic release_mshr(input int m);
-    int rec;
-    rec = mshr_record[m];
-    if (rec < 0) begin
-      fail($sformatf("free MSHR %0d released", m));
-    end else begin
-      if (!r_beat_sent[rec]) fail($sformatf("MSHR %0d released before its beat", m));
-      else if (cycle - r_beat_cycle[rec] < 1)
-        fail($sformatf("MSHR %0d released %0d cycles after its beat", m, cycle - r_beat_cycle[rec]
-             ));
-      if (!r_marked[rec]) fail($sformatf("MSHR %0d released before its marker", m));
-      r_handed[rec]  = 1;
-      mshr_record[m] = -1;
-      held[r_part[rec]]--;
-      if (r_prefetch[rec]) prefetch_held--;
-    end
-  endtask
-
-  // Expected permits, from the model's own counts. An MSHR released early in this cycle
-  // (early >= 0) counts as free.
-  function automatic bit model_demand_ok(input int p, input int early);
+  // Expected permits, from the model's own counts
+  function automatic bit model_demand_ok(input int p);
     int free_count;
     int unmet;
-    int held_now[PARTS];
     free_count = 0;
-    for (int m = 0; m < MSHRS; m++) if (mshr_record[m] < 0 || m == early) free_count++;
-    for (int q = 0; q < PARTS; q++) held_now[q] = held[q];
-    if (early >= 0) held_now[r_part[mshr_record[early]]]--;
+    for (int m = 0; m < MSHRS; m++) if (mshr_record[m] < 0) free_count++;
     unmet = 0;
     for (int q = 0; q < PARTS; q++) begin
-      if (q != p && held_now[q] < int'(cfg.mshr_reserve[q]))
-        unmet += int'(cfg.mshr_reserve[q]) - held_now[q];
+      if (q != p && held[q] < int'(cfg.mshr_reserve[q]))
+        unmet += int'(cfg.mshr_reserve[q]) - held[q];
     end
-    return (held_now[p] < int'(cfg.mshr_reserve[p])) || (free_count > unmet);
+    return (held[p] < int'(cfg.mshr_reserve[p])) || (free_count > unmet);
   endfunction
 
   // Monitor: every handshake of the cycle that just ended
@@ -315,15 +290,10 @@ module tb_mshr_file
       end
 
       // Command from the tag pipeline
-      released_early = '0;
       if (cmd_valid) begin
         int rec;
         int m;
         m = int'(cmd.index);
-        if (cmd.cmd == MSHR_ALLOC && freed[m]) begin
-          release_mshr(m);
-          released_early[m] = 1'b1;
-        end
         if (cmd.cmd == MSHR_ALLOC) begin
           rec = records++;
           stat_alloc++;
@@ -433,13 +403,26 @@ module tb_mshr_file
         end
       end
 
-      // Release, at most one per cycle. An MSHR allocated again in its release cycle was
-      // released ahead of the command.
+      // Release, at most one per cycle
       handed_count = 0;
       for (int m = 0; m < MSHRS; m++) begin
         if (freed[m]) begin
+          int rec;
           handed_count++;
-          if (!released_early[m]) release_mshr(m);
+          rec = mshr_record[m];
+          if (rec < 0) begin
+            fail($sformatf("free MSHR %0d released", m));
+          end else begin
+            if (!r_beat_sent[rec]) fail($sformatf("MSHR %0d released before its beat", m));
+            else if (cycle - r_beat_cycle[rec] < 1)
+              fail($sformatf(
+                   "MSHR %0d released %0d cycles after its beat", m, cycle - r_beat_cycle[rec]));
+            if (!r_marked[rec]) fail($sformatf("MSHR %0d released before its marker", m));
+            r_handed[rec]  = 1;
+            mshr_record[m] = -1;
+            held[r_part[rec]]--;
+            if (r_prefetch[rec]) prefetch_held--;
+          end
         end
       end
       if (handed_count > 1) fail("more than one MSHR released in a cycle");
@@ -555,17 +538,11 @@ module tb_mshr_file
 
   // Status checks, once the state of the new cycle has settled
   task automatic check_status();
-    int early;
-    early = -1;
     for (int m = 0; m < MSHRS; m++) begin
       int rec;
       rec = mshr_record[m];
       if (rec < 0) begin
         if (status[m].valid) fail($sformatf("MSHR %0d valid, model has it free", m));
-      end else if (!status[m].valid && freed[m]) begin
-        // Released early: free in the cycle of its release
-        early = m;
-        stat_early++;
       end else begin
         if (!status[m].valid) fail($sformatf("MSHR %0d free, model has it valid", m));
         if (status[m].line != r_line[rec] || status[m].way != r_way[rec]
@@ -582,13 +559,13 @@ module tb_mshr_file
     begin
       int lowest;
       lowest = -1;
-      for (int m = MSHRS - 1; m >= 0; m--) if (mshr_record[m] < 0 || m == early) lowest = m;
+      for (int m = MSHRS - 1; m >= 0; m--) if (mshr_record[m] < 0) lowest = m;
       if (free_any != (lowest >= 0)) fail("free_any wrong");
       if (lowest >= 0 && int'(free_index) != lowest) fail("free_index is not the lowest free MSHR");
     end
     for (int p = 0; p < PARTS; p++) begin
-      if (demand_ok[p] != model_demand_ok(p, early)) fail($sformatf("demand_ok[%0d] wrong", p));
-      if (prefetch_ok[p] != (model_demand_ok(p, early) && prefetch_held < PREFETCH_MSHR_MAX))
+      if (demand_ok[p] != model_demand_ok(p)) fail($sformatf("demand_ok[%0d] wrong", p));
+      if (prefetch_ok[p] != (model_demand_ok(p) && prefetch_held < PREFETCH_MSHR_MAX))
         fail($sformatf("prefetch_ok[%0d] wrong", p));
     end
 
@@ -598,11 +575,7 @@ module tb_mshr_file
         int rec;
         rec = busy_line.exists(longint'(fill_status[f].line)) ?
             busy_line[longint'(fill_status[f].line)] : -1;
-        if (rec >= 0 && early >= 0 && rec == mshr_record[early]) begin
-          // Shown by the early release, taken over next cycle
-          if (fill_status[f].way != r_way[rec] || fill_status[f].no_allocate != r_no_allocate[rec])
-            fail($sformatf("slot %0d early status fields wrong", f));
-        end else if (rec < 0 || !r_handed[rec] || r_slot[rec] >= 0)
+        if (rec < 0 || !r_handed[rec] || r_slot[rec] >= 0)
           fail($sformatf("slot %0d holds an unknown fill", f));
         else begin
           slot_record[f] = rec;
@@ -893,9 +866,9 @@ module tb_mshr_file
     end
 
     $display(
-        "allocations %0d merges %0d promotions %0d reads %0d error fills %0d write-throughs %0d late markers %0d early releases %0d",
+        "allocations %0d merges %0d promotions %0d reads %0d error fills %0d write-throughs %0d late markers %0d",
         stat_alloc, stat_merge, stat_promote, stat_reads, stat_error_fill, stat_write_through,
-        stat_late_marker, stat_early);
+        stat_late_marker);
     $write("merges by cycles after the beat (-1 = beat offered):");
     for (int k = -1; k <= WINDOW; k++) $write(" %0d:%0d", k, window_hits[k]);
     $write("\n");
