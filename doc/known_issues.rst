@@ -34,18 +34,18 @@ Missed targets
        that a registered R input and AR output allow. Two rounds of changes took the rate from
        0.439 to 0.455.
    * - Setup timing at 425 MHz, slow corner
-     - Release RTL: worst slack -232 ps at full size (total -23,179 ps, layout estimate +12 ps),
-       ``make synth``, and -143 ps at the layout size (total -38,108 ps), ``make synth-small``.
-       Best runs: -109 ps at full size on the RTL one change earlier, and +6 ps at the layout size
-       before the last maintenance and WBB changes.
-     - Three rounds of restructuring (victim choice in T2, then the responses, the tag pipeline's
-       configuration paths, the register counters and the ingress) took the full-size worst slack
-       from -423 ps to about -110 ps, but the WBB claim of the bounded walk added failing paths in
-       the WBB (793 endpoints at the layout size), and unchanged units move by up to 200 ps from
-       one run to the next. The paths that remain are in the WBB's claim and hold logic, the
-       ingress issue choice, the tag array's init-done fan-out, the MSHR permits, the bank result
-       queue's ready, the APB write merge and the engine's way record. The Synthesis document has
-       the figures per unit.
+     - Release RTL: worst slack -120 ps at full size (total -1,421 ps over 32 endpoints, layout
+       estimate +11 ps), ``make synth``, and -67 ps at the layout size (total -1,552 ps over 36
+       endpoints, layout estimate +25 ps), ``make synth-small``.
+     - Four rounds of restructuring (victim choice in T2; then the responses, the tag pipeline's
+       configuration paths, the register counters and the ingress; then every unit's T3 inputs)
+       took the full-size worst slack from -423 ps to -120 ps and the total from about -23,000 ps
+       to -1,421 ps. The paths that remain start at registers and run through the T3 decision or
+       the read tracker's bypass: the tracker's issue head into a new read's head bit, the ingress
+       issue choice, and the WBB's free mask and walk flags into the WBB entry state, a bank's
+       result queue and the engine's record of recorded fills. A unit's slack moves by up to
+       200 ps between versions of the RTL because the tool relaxes the clock as a whole. The
+       Synthesis document has the figures per unit.
 
 Features not complete
 ---------------------

@@ -150,11 +150,11 @@ the RTL of release 1.0, after its last RTL change. Neither size meets the target
      - Full size (``make synth``)
      - Layout size (``make synth-small``)
    * - Cells
-     - 412,427
-     - 340,495
+     - 406,055
+     - 335,316
    * - Flops
-     - 76,653
-     - 71,056
+     - 77,017
+     - 71,402
    * - Latches
      - 0
      - 0
@@ -162,21 +162,24 @@ the RTL of release 1.0, after its last RTL change. Neither size meets the target
      - 377
      - 143
    * - Area (um2)
-     - 887,394
-     - 160,969
+     - 887,274
+     - 160,876
    * - Worst slack (ps)
-     - -232
-     - -143
+     - -120
+     - -67
    * - Total negative slack (ps)
-     - -23,179
-     - -38,108
+     - -1,421
+     - -1,552
+   * - Failing endpoints
+     - 32
+     - 36
    * - Layout estimate (ps)
-     - +12
-     - +42
+     - +11
+     - +25
 
 Worst slack and failing endpoints of each unit. A path belongs to the unit of its endpoint. The
-first two columns are from ``make synth`` on the RTL before the timing changes described below,
-and the others from the release runs above.
+first two columns are from ``make synth`` on the RTL before any of the timing changes described
+below, and the others from the release runs above.
 
 .. list-table::
    :header-rows: 1
@@ -191,89 +194,81 @@ and the others from the release runs above.
    * - u_ingress
      - -61
      - 43
-     - -232
-     - 98
-     - +196
+     - -97
+     - 10
+     - +51
      - 0
    * - u_tag_pipe
      - -198
      - 56
-     - -92
-     - 85
-     - +121
+     - +105
+     - 0
+     - +78
      - 0
    * - u_mshr_file
      - +301
      - 0
-     - -35
-     - 12
-     - +79
+     - +176
+     - 0
+     - +51
      - 0
    * - u_data_banks
      - +382
      - 0
-     - -58
-     - 8
-     - +152
+     - -34
+     - 5
+     - +43
      - 0
    * - u_wbb
      - +217
      - 0
-     - -104
-     - 166
-     - -143
-     - 793
+     - -51
+     - 6
+     - -53
+     - 14
    * - u_responses
      - -232
      - 179
-     - +155
-     - 0
-     - +91
-     - 0
+     - -120
+     - 11
+     - -10
+     - 6
    * - u_regs
      - -112
      - 62
-     - +186
+     - +210
      - 0
-     - -36
-     - 6
+     - +261
+     - 0
    * - top
      - +245
      - 0
-     - +157
+     - +71
      - 0
-     - -20
+     - -67
      - 16
    * - ports
      - +307
      - 0
-     - +811
+     - +969
      - 0
-     - +956
+     - +966
      - 0
 
 The paths that fail in the release runs are these:
 
-* WBB, at both sizes. The hold logic of the maintenance walk's WBB claim takes the allocation of
-  the same cycle from the T3 command, and the claim's held entry feeds the partition counts and
-  the state of every entry. At the layout size 793 endpoints fail, the worst at the held-entry
-  mask (``held_mask_r``), and at full size 166, the worst at an entry's state from the MSHR
-  file's command register.
-* Ingress, at full size. From the staged new entry (``stage_ar_r``) through the issue choice into
-  the issue register (``issue_op_r``). The same path passed with +3 ps in the run on the RTL one
-  change earlier, in which the ingress RTL was the same.
-* Tag pipeline, at full size. From the init-done register of the tag array, which fans out to the
-  T0 choice, to the forwarding flag of T1 and the tag macros' address pins.
-* MSHR file and data banks, at full size. The promotion flag of the MSHR permits, and from the
-  MSHR file's command register through the fill slot's read line and the responses' source pick
-  back into a bank's result queue.
-* Registers and the maintenance engine, at the layout size. The APB write merge
-  (``merge_value_r``) and the engine's record of the walked set's ways (``ways_r``).
+* Responses, at both sizes. From the read tracker's issue head (``issue_head_r``) through the
+  bypass decision to the head bit of a new read (``new_head_r``).
+* Ingress, at full size. From an entry's eligible register (``eligible_r``) through the issue
+  choice into the issue register (``issue_op_r``).
+* WBB, data banks and maintenance engine. From the WBB's registered free mask (``free_mask_r``)
+  at full size, and from the walk entry flags (``walk_r``) at the layout size, through the T3
+  decision into the state of the WBB entries, a bank's result queue and the engine's record of
+  recorded fills (``fill_wait_r``).
 
-The best figures measured are -109 ps at full size, in the ``make synth`` run on the RTL one
-change before the release (the alone mode of the tag pipeline then held the grant whether or not
-the engine offered its op), and +6 ps at the layout size, in a ``make synth-small`` run before the
-last changes to the maintenance walk and the WBB. The spread between runs is described below.
+The best figures of earlier versions of the RTL were -109 ps at full size and +6 ps at the
+layout size, the latter before the bounded walk's WBB claim was added. The spread between
+versions is described below.
 
 The units keep the late decisions away from wide logic. Counters that T3 changes store the T3
 event in a register and count it one cycle later, while the limits are compared one cycle ahead
@@ -285,37 +280,57 @@ every reader merges them. The ingress works out the next state of every entry as
 were accepted, so the slot choice only selects among prepared results, and the victim choice
 finds the oldest SRRIP candidate from one candidate mask per RRPV value.
 
-The changes measured above are these. None of them adds a cycle to a request, so the unloaded
-read hit still takes 9 cycles from the AR handshake to RVALID and an all-hit stream still gets
-1.0 requests per cycle (``test_perf`` in ``make test``, default build).
+The changes measured above are these. Only one of them adds a cycle anywhere: a fill or WBB line
+that reaches the responses in the same cycle as a bank line waits one cycle (see Responses and
+banks below). The unloaded read hit still takes 9 cycles from the AR handshake to RVALID and an
+all-hit stream still gets 1.0 requests per cycle (``test_perf`` in ``make test``, default and
+lean builds).
 
-* Responses. The data banks show the tracker index of every bank's line beside the picked line,
-  and the tracker looks up all four bank lines, the fill slot line and the WBB line in parallel.
-  The bank pick, whose select also drives the 512-bit line mux, and the source pick then only
-  select among the results. The entry of the arriving line is taken from the lookups' one-hot
-  masks in the same way. The successor masks are registered per source, so the bypass decision
-  gates 16 group registers per source instead of selecting among 128-bit masks, and the skid
-  and path counts are worked out with and without a pushed beat. The issue hand-over takes the
-  successor's index with the one-hot pick from a ``next_r`` field instead of comparing the
-  issue index with every entry, and is applied a cycle late like the bypass. The next
-  round-robin start is found from the eligible mask instead of from the pick, and the held
-  counts of the allocation limits are stepped bit by bit ahead of the allocation select.
+* Responses and banks. The data banks show the tracker index of every bank's line beside the
+  picked line, and the tracker looks up all four bank lines, the fill slot line and the WBB line
+  in parallel, so the bank pick and the source pick only select among the results. The
+  successor masks are registered per source, and the issue hand-over takes the successor's
+  index from a ``next_r`` field and is applied a cycle late like the bypass. The bank ready of
+  the responses is a register. It drops only in the cycle after a fill or WBB line was offered
+  and not taken, and that line then goes before the banks, so the late fill and WBB valids no
+  longer reach the banks' result queues. The banks work out the next queue count for a
+  completing and a waiting line and set their sent flags without waiting for completion.
 * Tag pipeline. T1 works out the allocating partition, its way mask without the join ways, the
   join partition, the owner of every line as a one-hot mask and the lines of the allocating and
-  join partitions, and registers them. The register file's fan-out into T2 and the owner
-  compares no longer sit in front of the victim choice. The register-write replay window is
-  unchanged, as explained in the tag pipeline document.
-* Registers. Every statistics counter has its own incrementer, so no 16:1 partition mux sits in
-  front of a 32-bit carry chain, and a write merges its strobes with a copy of the old value
-  taken in the setup phase instead of with the read mux of the access phase. A counter read
-  still includes the events decided at T3 at least two cycles before the setup phase.
+  join partitions, and registers them. The T0 line is chosen from the offers alone, so the tag
+  array's init-done flag no longer sits in front of the tag and state macro address pins. The
+  T1 forwarding flag and the T4 write fields are loaded in every cycle, and only the two T4
+  write enables depend on the T3 decision.
+* Ingress. A read in its first cycle is offered to the issue as a 33rd candidate from the read
+  stage register, with its own eligible bit, so the issue path starts at entry and stage
+  registers. The spare count is a thermometer code whose next value is registered for an AR, an
+  AW and no new entry, and the partition counts take a new entry one cycle late. The wait unit
+  reads the replay from registers of its own.
+* WBB. The T3 command reaches the WBB late, so the WBB works out every entry's next state for
+  each way the command can act on it and lets the command only select at the end. The free mask
+  is registered from the next states, and the line, partition and age row of every free entry
+  are written in every cycle. The command's data is taken from T3's write data, so the late
+  valid no longer gates 576 registers. The walk's hold is settled from registers and the write
+  response, and an allocation in the same cycle only blocks it at the last gate.
+* MSHR file. The promotion flag of the permits is found in the cycle after the merge from the
+  entry's own flag, and a register copy of the R queue head takes the pointer mux off the take.
+* Registers. Every statistics counter has its own incrementer. The APB address, write data and
+  strobes are copied in the setup phase, and writes, the strobe merge and the maintenance start
+  are decoded from those copies in the access phase, so no APB input reaches a write enable.
+* Feedback and maintenance engine. The feedback products are registered as sum and carry
+  vectors, and their compare uses one carry chain. The engine works out its next state for no
+  report, a replayed op and a decided op, and the late T3 report only selects one of the three.
+
+A version that showed an MSHR free already in the cycle of its take, which raised the streaming
+rate from 0.455 to 0.464 lines per cycle, was withdrawn. Its block register then started most of
+the failing paths, and ``make synth`` gave -152 ps (total -21,550 ps) and ``make synth-small``
+-176 ps (total -26,478 ps) with it.
 
 The synthesis tool relaxes the whole clock once one path misses it by far, so the slack of a unit
-moves by up to about 200 ps from one run to the next on nearly the same RTL, and at the layout
-size by more. Over the fourteen ``make synth`` runs made while these changes went in, the data
+moves by up to about 200 ps from one version of the RTL to the next, even where that unit's RTL
+did not change. Two runs on the same RTL gave the same figures. In earlier rounds the data
 banks, whose RTL only gained two outputs, ranged from -203 ps to +116 ps, and the WBB, whose RTL
-did not change, from -131 ps to +192 ps. The ``make synth-small`` runs on the last six
-versions of the RTL gave worst slacks between -306 ps and +6 ps. Logic that equals other logic can also end up behind
+did not change, from -131 ps to +192 ps. Logic that equals other logic can also end up behind
 the other logic's buffers. In one run a select of the lookups' tracker indices, which equals
 the index in the picked line, was timed through the line mux's select tree, so the arriving
 entry is taken from one-hot masks instead.
@@ -351,10 +366,9 @@ requests per cycle).
 
 No path is left from an input port to an output port. A path from an upstream input to an
 upstream output could have at most 953 ps of slack (2,353 ps less 700 ps of input delay and 700 ps
-of output delay, and less still for the memory and APB ports). In the release run of
-``make synth-small`` every output endpoint has at least 956 ps. In the release run of
-``make synth`` the worst output endpoint is ``o_s_wready`` at +811 ps, on a path that starts at the
-tag array's init-done register, and every other output has more than 953 ps. WREADY is made from
+of output delay, and less still for the memory and APB ports). In the release runs every output
+endpoint has more than that: at least 969 ps in ``make synth`` (``o_s_bid``, from the write
+queue's response pointer) and 966 ps in ``make synth-small`` (``o_s_wready``). WREADY is made from
 registers and ``i_rst_n``, whose paths are false paths in synthesis.
 
 Layout
