@@ -566,7 +566,7 @@ fails the target.
      - Result
      - Run time
      - Notes
-   * - Routed, fourth run (release RTL)
+   * - Routed, fourth run (RTL before the last timing changes)
      - equivalent (exit 0)
      - 22 min 16 s
      - 143 macros compared at their pins, registers free, on 3 threads while the machine was
@@ -581,6 +581,10 @@ fails the target.
      - 7 min 48 s
      - the same job with ``EQUIV_NETLIST`` set to the synthesis netlist, on 2 threads
    * - Synthesized (``make synth-small``), release RTL
+     - equivalent (exit 0)
+     - 5 min 37 s
+     - the same job on 2 threads, beside other runs
+   * - Synthesized (``make synth-small``), RTL before the last timing changes
      - equivalent (exit 0)
      - 3 min 36 s
      - the same job on 3 threads
@@ -627,8 +631,12 @@ offer even while its valid was low, so unknown fields made both ready outputs un
    * - ``make gate-synth``, release RTL
      - pass
      - pass
+     - 12 min 30 s (740 s for the two tests) beside other runs
+   * - ``make gate-synth``, RTL before the last timing changes
+     - pass
+     - pass
      - 9 min 26 s
-   * - ``make gate``, routed netlist of the fourth run (release RTL)
+   * - ``make gate``, routed netlist of the fourth run (RTL before the last timing changes)
      - pass
      - pass
      - 35 min 50 s (7,711 ns of simulated time) while the machine was loaded about four times
@@ -644,5 +652,5 @@ offer even while its valid was low, so unknown fields made both ready outputs un
 
 On the earlier RTL the check of every output failed on six payload outputs (``s_axi_bid``,
 ``s_axi_bresp``, ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_wdata`` and ``m_axi_wstrb``), which came
-from registers that no reset cleared. Those registers are reset in the release RTL, and its
-synthesized and routed netlists pass both tests.
+from registers that no reset cleared. Those registers are reset in later RTL, whose synthesized and
+routed netlists pass both tests.

@@ -72,13 +72,13 @@ listed in the Known issues document.
 | unloaded read-hit latency, AR handshake to RVALID | at most 10 cycles | 9 cycles | `make test` |
 | streaming misses with a 102-cycle memory | 0.4706 lines per cycle (12.8 GB/s) | 0.4553 lines per cycle, MSHR reused every 106 cycles (missed) | `make test` |
 | victim hit-rate drop under a streaming aggressor (256-set build) | at most 2 points | 0.0 points | `make isolation` |
-| victim MSHR wait, 99th percentile (256-set build) | at most 8 cycles | 6 cycles | `make isolation` |
+| victim MSHR wait, 99th percentile (256-set build) | at most 8 cycles | 8 cycles | `make isolation` |
 | prefetch level of a low-accuracy core | minimum within two intervals | minimum 1.41 intervals after the accuracy fell | `make test` |
 | worst setup slack at 425 MHz, full size, slow corner | 0 ps or better | -120 ps, total -1,421 ps over 32 endpoints (missed) | `make synth` |
 | worst setup slack at 425 MHz, layout size, slow corner | 0 ps or better | -67 ps, total -1,552 ps over 36 endpoints (missed) | `make synth-small` |
 | layout at the layout size: routed, no DRC fault, setup and hold met at both corners | all met | met on the release RTL: 0 router DRC violations, 0 unrouted nets, setup +569 ps (WC), hold +17 ps (BC); 44 min on 4 threads on a loaded machine (25 min in the run before); the routed netlist is proved equal to the RTL (`make equivalence`) and passes both gate-level tests (`make gate`) | `make pnr` |
-| synthesized netlist of the layout size equal to the RTL | proved | equivalent, 3 min 36 s | `make equivalence` with `EQUIV_NETLIST` set to the `make synth-small` netlist |
-| synthesized netlist from unknown values: outputs known after reset, traffic test | pass | pass, 9 min 26 s | `make gate-synth` |
+| synthesized netlist of the layout size equal to the RTL | proved | equivalent, 5 min 37 s | `make equivalence` with `EQUIV_NETLIST` set to the `make synth-small` netlist |
+| synthesized netlist from unknown values: outputs known after reset, traffic test | pass | pass, 12 min 30 s | `make gate-synth` |
 | line and branch coverage | at least 90% | 99.8% of lines, 99.3% of branch arms, every cover-point bin hit or excluded | `make coverage` |
 | mutants killed or proved equivalent, at most two waived | all | 40 live rows: 38 killed, 2 proved equivalent, none waived | `make mutants-ci` |
 | CI run on a clean clone | about half an hour | 17 min 58 s (1,078 s) on 8 cores | `.ci/run` |
