@@ -421,20 +421,21 @@ second run), which crowded the routing.
 Results
 ~~~~~~~
 
-The layout closes on the release RTL. The fifth run, one ``make pnr`` from a clean build folder
+The layout closes on the release RTL. The sixth run, one ``make pnr`` from a clean build folder
 with the settings now in ``syn/config.mk``, routes with no DRC violation and no unrouted net, and
-meets setup and hold at both corners. The fourth run had the same settings and results but
-stopped once at the clock tree step on a fault in the new hook and was resumed from there after
-the fix. The first three runs had neither hook. The first two were on an earlier RTL (before the
-bounded maintenance walk, the registered readies and the last timing changes), and the third on
-the release RTL but its last change (the alone mode of the tag pipeline's grant). The figures
-after global routing are from ``5_global_route.rpt`` and the logs of each ``make pnr`` run, the
-router faults from ``5_route_drc.rpt`` and the router's log, and the final slacks and counts from
-``6_summary.rpt`` through ``make pnr-table``.
+meets setup and hold at both corners. The fourth and fifth runs had the same settings and closed
+on the RTL before the last round of timing changes. The fourth stopped once at the clock tree step
+on a fault in the new hook and was resumed from there after the fix. The first three runs had
+neither hook. The first two were on an earlier RTL (before the bounded maintenance walk, the
+registered readies and the last timing changes), and the third on the RTL before the alone mode
+of the tag pipeline's grant. The figures after global routing are from ``5_global_route.rpt``
+and the logs of each ``make pnr`` run, the router faults from ``5_route_drc.rpt`` and the
+router's log, and the final slacks and counts from ``6_summary.rpt`` through the table that
+``make pnr`` prints.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 15 15 15 15 15
+   :widths: 22 13 13 13 13 13 13
 
    * - Figure (``make pnr``)
      - First run
@@ -442,15 +443,18 @@ router faults from ``5_route_drc.rpt`` and the router's log, and the final slack
      - Third run
      - Fourth run
      - Fifth run
+     - Sixth run
    * - RTL
      - earlier
      - earlier
-     - release but one change
-     - release
+     - before the grant change
+     - before the last timing changes
+     - before the last timing changes
      - release
    * - Core utilization, placement density, macro halo
      - 45%, 0.60, 2 um
      - 35%, 0.45, 4 um
+     - 45%, 0.60, 2 um
      - 45%, 0.60, 2 um
      - 45%, 0.60, 2 um
      - 45%, 0.60, 2 um
@@ -460,46 +464,54 @@ router faults from ``5_route_drc.rpt`` and the router's log, and the final slack
      - no
      - yes
      - yes
+     - yes
    * - Cell and macro area after global routing, utilization
      - 170,199 um2, 48% (after routing)
      - 175,117 um2, 38% (after routing)
      - 176,668 um2, 49%
      - 169,747 um2, 47%
      - 169,747 um2, 47%
+     - 169,360 um2, 47%
    * - Hold buffers (clock tree step and global routing)
      - 51,233 and 3,664
      - 82,066 and 6,487
      - 71,960 and 1,509
      - 608 and 12,185
      - 608 and 12,185
+     - 105 and 8,773
    * - Global routing overflow after timing repair (tracks)
      - 1,187
      - not recorded
      - 2,038
      - 969
      - 969
+     - 474
    * - Setup worst slack at WC after global routing
      - +62 ps, total 0 ps
      - +3 ps, total 0 ps
      - +1.1 ps, total 0 ps
      - +572 ps, total 0 ps
      - +572 ps, total 0 ps
+     - +509 ps, total 0 ps
    * - Hold worst slack after global routing
      - +0.05 ps, no failing endpoint
      - -3.6 ps, 6 failing endpoints
      - -7.45 ps at BC (from ``i_m_rdata``)
      - +13 ps
      - +13 ps
+     - +18 ps
    * - Router DRC violations left
      - 5,664 after 8 rounds
      - 4,247 after 4 rounds
      - 3,953 after 4 rounds
      - 0 after 6 rounds
      - 0 after 6 rounds
+     - 0 after 8 rounds
    * - Unrouted nets
      - not reached
      - not reached
      - some, the router stopped
+     - 0
      - 0
      - 0
    * - Setup worst slack after routing, WC and BC (total 0 ps in both)
@@ -508,18 +520,21 @@ router faults from ``5_route_drc.rpt`` and the router's log, and the final slack
      - not reached
      - +569 ps and +710 ps
      - +569 ps and +710 ps
+     - +541 ps and +702 ps
    * - Hold worst slack after routing, BC and WC
      - not reached
      - not reached
      - not reached
      - +17 ps and +29 ps
      - +17 ps and +29 ps
+     - +17 ps and +45 ps
    * - Standard cells (without fillers and taps) and macros after routing
      - 415,842 and 143 (with taps)
      - 455,250 and 143 (with taps)
      - not reached
      - 393,688 and 143
      - 393,688 and 143
+     - 383,653 and 143
    * - Run time (4 threads)
      - 43 min
      - 18 min
@@ -527,9 +542,10 @@ router faults from ``5_route_drc.rpt`` and the router's log, and the final slack
      - 25 min 8 s (6 min 32 s up to the hook fault, 18 min 36 s resumed)
      - 44 min 33 s, on a machine loaded about four times over, at low priority from the clock
        tree step on
+     - 17 min 22 s (1,042 s), beside a CI run
 
 The fifth run gave the same routed netlist as the fourth, bit for bit, so the equivalence and
-gate-level results below, which were run on the fourth run's netlist, hold for it too.
+gate-level results below that were run on the fourth run's netlist hold for it too.
 
 In the first three runs most router faults were M4 spacing, end-of-line and corner faults
 between the router's shapes at the macro pins and the macros' supply rails (2,455 of the 3,953 in
@@ -545,7 +561,9 @@ setup margin grew from +1.1 ps to +572 ps. The worst setup path of the third run
 ``i_rst_n`` to ``o_apb_pready``, carried 17 hold buffers (about 400 ps), which the reset input's
 hold miss against the ideal clock had called for. In the fifth run the worst setup path goes from
 ``i_apb_paddr`` into the APB write merge, and the worst hold path from a data bank's write-data
-register into a data macro.
+register into a data macro. In the sixth run the hook found the earliest flop clock pin 411 ps
+after the clock root, the worst setup path goes from ``i_apb_paddr`` into the register read data
+(``prdata_r``), and the worst hold path is again a data bank's write data into its macro.
 
 Equivalence
 ~~~~~~~~~~~
