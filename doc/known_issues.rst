@@ -58,10 +58,9 @@ Features not complete
      - state
    * - Layout (``make pnr``)
      - Only the layout size (256 sets, 16 MSHRs) goes through place and route. On the release RTL
-       it closes with no router DRC violation, no unrouted net, setup +569 ps at WC and hold
-       +17 ps at BC (``make pnr``, 25 to 45 minutes on four threads). Its routed netlist is proved
-       equal to the RTL (``make equivalence``) and passes both gate-level tests (``make gate``).
-       The full size, with 377 macros, has not been laid out.
+       it closes with no router DRC violation, no unrouted net, setup +541 ps at WC and hold
+       +17 ps at BC (``make pnr``, 17 minutes on four threads). The full size, with 377 macros,
+       has not been laid out.
 
 Verification gaps
 -----------------
@@ -149,8 +148,8 @@ Design weaknesses
   drives three entries of one line at the slice's ports.
 - The maintenance engine keeps one op in flight, so a walk takes at least five cycles a set, about
   10,000 cycles for the whole slice at full size.
-- The layout times the ports from the earliest flop clock pin of the slice (344 ps after the clock
-  root in ``make pnr``), not from the ideal clock. This is a budget for the tile: a neighbour that
+- The layout times the ports from the earliest flop clock pin of the slice (411 ps after the clock
+  root in the last ``make pnr``), not from the ideal clock. This is a budget for the tile: a neighbour that
   the tile's clock tree reaches earlier loses the difference in hold margin on the inputs and in
   setup margin on the outputs. Timed from the ideal clock, every input path missed hold by the
   tree latency, and the hold buffers put on them crowded the routing. The Synthesis document,
