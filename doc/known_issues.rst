@@ -65,7 +65,7 @@ Features not complete
 Verification gaps
 -----------------
 
-- Mutants (``make mutants-ci``): 40 live rows, of which 38 are killed and m23 and m27 are proved
+- Mutants (``make mutants-ci``): 38 live rows, of which 36 are killed and m23 and m27 are proved
   equivalent, with none waived, in ``.ci/run`` on the release RTL. Reset values can still be drawn,
   because the draw script leaves out only lines that name the reset input (m02 and m50 were such
   rows). The Verification document, under Mutants, has the results.
@@ -99,8 +99,10 @@ Verification gaps
   is checked only on lines that no request evicts (WK-2 and MR-4). Against the walk without its
   WBB claim, MR-4 failed on that limit but its walk still finished within the budget, so no test
   shows requests taking every freed entry from the walk.
-- ``.ci/run`` on a clean clone of the release passed in 17 minutes 58 seconds (1,078 s) on 8 cores
-  with nothing else running, within the half hour aimed at. It has not been measured on 2 cores.
+- ``.ci/run`` on a clean clone of the release passed in 31 minutes 55 seconds (1,915 s) on 8 cores
+  with a layout run, an equivalence check and a gate-level run beside it. On the idle machine the
+  run before the last round of timing changes took 17 minutes 58 seconds. The release run has not
+  been timed on an idle machine, nor on 2 cores.
 - The random soak (``test_soak``) cannot see when the maintenance walk visits a set, so its
   cover points for requests meeting the walk rest on an even spread of the run over the sets. It
   checks no partition counters, no minimum occupancy and no prefetch feedback, and it checks

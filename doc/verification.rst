@@ -159,7 +159,10 @@ from the same seeded order, and this count brought rows into the changed units: 
 register alone, which took the line of m49 away, so m49 was retired and ``draw.sh 1`` added m54 in
 the read tracker. m02 was the only waived row, and its waiver went with it. When the WBB came to
 write the age row and column of every free entry instead of only the lowest free one and the held
-one, the line of m46 left the RTL and m46 was retired.
+one, the line of m46 left the RTL and m46 was retired. The feedback products moved to carry-save
+form and the maintenance engine came to work out its next state for each outcome of a report,
+which took the lines of m24, m37, m51 and m53 away. m24 was retired, and m37, m51 and m53 were
+planted again on the new lines as m55 to m57.
 
 Where the test named at the draw never reaches the changed line, the row names the test that does
 and that kills it: m11 (``test_review.test_dr4_victim_with_bank_contention``), m29
@@ -176,21 +179,23 @@ invalidate to 0, which only an error fill makes, and the serial random test has 
    * - Result
      - Rows
    * - killed
-     - 38: m01, m05, m07, m08, m11, m13, m14, m16 to m18, m20, m21, m24 to m26, m30 to m32, m34 to
-       m48, m50 to m54
+     - 36: m01, m05, m07, m08, m11, m13, m14, m16 to m18, m20, m21, m25, m26, m30 to m32, m34 to
+       m36, m38 to m45, m47, m48, m50, m52, m54 to m57
    * - survived, proved equivalent
      - 2: m23, m27
    * - survived, waived
      - none
    * - retired
-     - 14: m02 to m04, m06, m09, m10, m12, m15, m19, m22, m28, m29, m49 (line gone), m33 (not built)
+     - 19: m02 to m04, m06, m09, m10, m12, m15, m19, m22, m24, m28, m29, m37, m46, m49, m51, m53
+       (line gone), m33 (not built)
    * - undecided, timed out
      - none
 
-The figures are from ``make mutants MUTANT_JOBS=4`` on the merged RTL, which covers the 40 live
-rows and closed with ``38 killed, 2 survived (2 proved equivalent, 0 waived), 0 not built``. It
-took about 15 minutes on the shared machine. ``make mutants-ci`` was not run separately, and with
-every unit that has rows in ``MUTANT_UNITS`` it runs the same rows.
+The figures are from ``make mutants-ci`` in the ``.ci/run`` of the release, which covers the 38
+live rows and closed with ``36 killed, 2 survived (2 proved equivalent, 0 waived), 0 not built``,
+in 1,355 s of wall time beside the other steps. Every unit with rows is in ``MUTANT_UNITS``, so
+``make mutants`` runs the same rows. Each mutant's build is deleted once its outcome is known,
+and only its logs and results are kept, so the step leaves about 0.8 GB.
 
 m14 mixes up the bank's contest between a fill write and the queue head, so a lone head or a lone
 fill waits every other cycle. No data goes wrong, and the ``issue_rate`` test of the bank testbench
@@ -783,10 +788,10 @@ both tests pass.
 Results
 ~~~~~~~
 
-``make coverage JOBS=3`` on the tree with every feature in measured 99.9% of lines (2,770 of 2,774)
-and 99.3% of branch arms (1,623 of 1,634) of ``rtl/``, and the target passed. Every bin of the test
-plan's cover points was hit, except TP-1 at distance 1, which is excluded as listed above. The
-per-file figures are below, for files under 100%.
+``make coverage``, in the ``.ci/run`` of the release, measured 99.7% of lines (3,210 of 3,220)
+and 99.3% of branch arms (1,802 of 1,814) of ``rtl/``, and the target passed. Every bin of the
+test plan's cover points was hit, except TP-1 at distance 1, which is excluded as listed above.
+The per-file figures are below, for files under 100%.
 
 .. list-table::
    :header-rows: 1
@@ -795,34 +800,38 @@ per-file figures are below, for files under 100%.
    * - File
      - Lines
      - Branches
-   * - ``crl_bank.sv``
-     - 167/167 (100.0%)
-     - 134/136 (98.5%)
    * - ``crl_feedback.sv``
-     - 155/155 (100.0%)
-     - 47/49 (95.9%)
-   * - ``crl_fill_slots.sv``
-     - 143/143 (100.0%)
-     - 103/104 (99.0%)
+     - 173/173 (100.0%)
+     - 53/55 (96.4%)
+   * - ``crl_ingress_table.sv``
+     - 196/199 (98.5%)
+     - 71/72 (98.6%)
    * - ``crl_ingress_wake.sv``
      - 37/38 (97.4%)
      - 29/31 (93.5%)
+   * - ``crl_maint.sv``
+     - 134/136 (98.5%)
+     - 116/118 (98.3%)
+   * - ``crl_regs.sv``
+     - 274/275 (99.6%)
+     - 254/255 (99.6%)
    * - ``crl_wbb.sv``
-     - 237/240 (98.8%)
-     - 112/116 (96.6%)
+     - 337/340 (99.1%)
+     - 150/154 (97.4%)
    * - Total of ``rtl/``
-     - 2770/2774 (99.9%)
-     - 1623/1634 (99.3%)
+     - 3210/3220 (99.7%)
+     - 1802/1814 (99.3%)
 
-The run took 16 minutes with three jobs, building the three Verilator models from scratch, on 8
-cores shared with other jobs.
+The step took 1,896 s of wall time beside the other steps of ``.ci/run``.
 
-The misses are reachable and are not excluded. Two hold paths of the bank read queue
-(``crl_bank.sv``) and the stall of an error-fill write-through (``crl_fill_slots.sv``) need a
-downstream stall in one exact cycle. The wake credit of the ingress (``crl_ingress_wake.sv``)
-saturates only when more than 15 frees are owed to waiters at once, and the wake on a draining WBB
-read queue (``crl_wbb.sv``) needs that queue full. The feedback counts saturate only after 65,535
-events in one interval, and the interval timer only after 2^32 cycles.
+The misses are not excluded. The wake credit of the ingress (``crl_ingress_wake.sv``) saturates
+only when more than 15 frees are owed to waiters at once, and the wake on a draining WBB read
+queue (``crl_wbb.sv``) needs that queue full. The feedback counts saturate only after 65,535
+events in one interval, and the interval timer only after 2^32 cycles. The spare count of the
+ingress table steps in a function whose arms end in a return, which Verilator does not count, as
+in ``crl_pkg.sv``. The spare count itself moves in every test that fills the table. The default
+arms of the maintenance engine's state case and of the register write merge's feedback word case
+cannot be reached, because every state and every writable feedback word is listed.
 
 Maintenance and reset
 ---------------------
@@ -1113,8 +1122,10 @@ of simulation, so a compiled image is not reused.
 Run time
 ~~~~~~~~
 
-The full ``.ci/run`` of the release, on a clean clone with an empty HOME, passed in 17 minutes 58
-seconds (1,078 s) on 8 cores with nothing else running. The closing table of that run gave:
+The full ``.ci/run`` of the release, on a clean clone with an empty HOME, passed in 31 minutes
+55 seconds (1,915 s) on 8 cores while a layout run, an equivalence check, a gate-level run and the
+isolation test ran beside it. The run before the last round of timing changes took 17 minutes
+58 seconds (1,078 s) on the idle machine. The closing table of the release run gave:
 
 .. list-table::
    :header-rows: 1
@@ -1124,32 +1135,32 @@ seconds (1,078 s) on 8 cores with nothing else running. The closing table of tha
      - Wall time (s)
      - CPU time (s)
    * - ``coverage``
-     - 1,057
-     - 2,613
+     - 1,896
+     - 3,509
    * - ``test``
-     - 934
-     - 1,881
+     - 1,669
+     - 2,684
    * - ``mutants-ci``
-     - 746
-     - 3,000
+     - 1,355
+     - 4,201
    * - ``formal``
-     - 414
-     - 533
+     - 426
+     - 488
    * - ``lint``
-     - 8
-     - 14
+     - 10
+     - 16
    * - ``elab``
-     - 1
+     - 2
      - 2
    * - ``.ci/run`` in all
-     - 1,078
-     - 8,043
+     - 1,915
+     - 10,917
 
 An earlier run of the same script, before ``test_maint`` was split and the steps were run side
 by side, took 44 minutes while other jobs held about three quarters of the machine.
 
-The CPU time is the better guide on a shared machine. By estimate, its 134 minutes would come to
-about an hour of wall time on 2 cores, plus the package install, because
+The CPU time is the better guide on a shared machine. By estimate, its 182 minutes would come to
+about an hour and a half of wall time on 2 cores, plus the package install, because
 the longest single runs take only a few minutes of CPU time. The mutants take the largest share, much
 of it in the Verilator builds of a unit testbench for every unit row. Right after the earlier run, with the load
 average between 4 and 16, the simulator suite alone (``make -C dv test``) took 3.6 minutes of wall

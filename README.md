@@ -79,9 +79,9 @@ listed in the Known issues document.
 | layout at the layout size: routed, no DRC fault, setup and hold met at both corners | all met | met: 0 router DRC violations, 0 unrouted nets, setup +541 ps (WC), hold +17 ps (BC); 17 min 22 s on 4 threads | `make pnr` |
 | synthesized netlist of the layout size equal to the RTL | proved | equivalent, 5 min 37 s | `make equivalence` with `EQUIV_NETLIST` set to the `make synth-small` netlist |
 | synthesized netlist from unknown values: outputs known after reset, traffic test | pass | pass, 12 min 30 s | `make gate-synth` |
-| line and branch coverage | at least 90% | 99.8% of lines, 99.3% of branch arms, every cover-point bin hit or excluded | `make coverage` |
-| mutants killed or proved equivalent, at most two waived | all | 40 live rows: 38 killed, 2 proved equivalent, none waived | `make mutants-ci` |
-| CI run on a clean clone | about half an hour | 17 min 58 s (1,078 s) on 8 cores | `.ci/run` |
+| line and branch coverage | at least 90% | 99.7% of lines, 99.3% of branch arms, every cover-point bin hit or excluded | `make coverage` |
+| mutants killed or proved equivalent, at most two waived | all | 38 live rows: 36 killed, 2 proved equivalent, none waived | `make mutants-ci` |
+| CI run on a clean clone | about half an hour | 31 min 55 s (1,915 s) on 8 cores beside a layout run, an equivalence check and a gate-level run | `.ci/run` |
 
 The layout runs the whole slice at the reduced size of 256 sets and 16 MSHRs with every feature in
 (about 340,000 cells after synthesis), from the same RTL, file lists and SDC as `make synth`,
