@@ -59,8 +59,9 @@ Features not complete
    * - Layout (``make pnr``)
      - Only the layout size (256 sets, 16 MSHRs) goes through place and route. On the release RTL
        it closes with no router DRC violation, no unrouted net, setup +541 ps at WC and hold
-       +17 ps at BC (``make pnr``, 17 minutes on four threads). The full size, with 377 macros,
-       has not been laid out.
+       +17 ps at BC (``make pnr``, 17 minutes on four threads). Its routed netlist is proved equal
+       to the RTL (``make equivalence``) and passes both gate-level tests (``make gate``). The full
+       size, with 377 macros, has not been laid out.
 
 Verification gaps
 -----------------

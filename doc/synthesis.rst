@@ -584,6 +584,10 @@ fails the target.
      - Result
      - Run time
      - Notes
+   * - Routed, sixth run (release RTL)
+     - equivalent (exit 0)
+     - 4 min 26 s
+     - 143 macros compared at their pins, registers free, on 4 threads
    * - Routed, fourth run (RTL before the last timing changes)
      - equivalent (exit 0)
      - 22 min 16 s
@@ -654,6 +658,10 @@ offer even while its valid was low, so unknown fields made both ready outputs un
      - pass
      - pass
      - 9 min 26 s
+   * - ``make gate``, routed netlist of the sixth run (release RTL)
+     - pass
+     - pass
+     - 13 min 16 s (7,711 ns of simulated time)
    * - ``make gate``, routed netlist of the fourth run (RTL before the last timing changes)
      - pass
      - pass

@@ -77,6 +77,8 @@ listed in the Known issues document.
 | worst setup slack at 425 MHz, full size, slow corner | 0 ps or better | -120 ps, total -1,421 ps over 32 endpoints (missed) | `make synth` |
 | worst setup slack at 425 MHz, layout size, slow corner | 0 ps or better | -67 ps, total -1,552 ps over 36 endpoints (missed) | `make synth-small` |
 | layout at the layout size: routed, no DRC fault, setup and hold met at both corners | all met | met: 0 router DRC violations, 0 unrouted nets, setup +541 ps (WC), hold +17 ps (BC); 17 min 22 s on 4 threads | `make pnr` |
+| routed netlist of the layout size equal to the RTL | proved | equivalent, 4 min 26 s | `make equivalence` |
+| routed netlist from unknown values: outputs known after reset, traffic test | pass | pass, 13 min 16 s | `make gate` |
 | synthesized netlist of the layout size equal to the RTL | proved | equivalent, 5 min 37 s | `make equivalence` with `EQUIV_NETLIST` set to the `make synth-small` netlist |
 | synthesized netlist from unknown values: outputs known after reset, traffic test | pass | pass, 12 min 30 s | `make gate-synth` |
 | line and branch coverage | at least 90% | 99.7% of lines, 99.3% of branch arms, every cover-point bin hit or excluded | `make coverage` |
