@@ -1073,15 +1073,19 @@ holds the grant only while the engine offers its op, the run is kept as the case
 ``soak-small-alone-wait.txt``, and seeds 1 to 4 pass on every build with every bin of the soak's
 cover points hit (``make soak SEEDS=4 SOAK_FIRST_SEED=1``).
 
-On the release RTL, ``make soak SEEDS=10`` (seeds 1001 to 1010 on each build, 30 runs) first
-passed 29 runs. Seed 1008 on the small build failed the check on full-line writes to memory: a
+On the RTL before the last round of timing changes, ``make soak SEEDS=10`` (seeds 1001 to 1010
+on each build, 30 runs) first passed 29 runs. Seed 1008 on the small build failed the check on full-line writes to memory: a
 write-back carried the value its line held after a partial write and before a later full write,
 with a partition invalidate visiting the set between an earlier write and the partial one. That
 value is allowed, but the soak image kept only the values a line can end with after such a race,
 not the ones it passes through. The image now keeps those too, its unit test
 ``test_invalidate_history_holds_values_between_writes`` fails without the change, and the run is
 kept as the case ``soak-small-writeback-history.txt``. After the change ``make soak SEEDS=10`` passed
-all 30 runs on the release RTL, with every bin of the soak's cover points hit.
+all 30 runs on that RTL, with every bin of the soak's cover points hit.
+
+On the release RTL, ``make soak SEEDS=10 JOBS=4`` (seeds 1001 to 1010 on each build) passed all
+30 runs in 8 minutes, with every bin of the soak's cover points hit, and ``make test`` in the
+release ``.ci/run`` passed seeds 1 to 4 and the four cases on every build.
 
 We checked that the soak can fail by running it on copies of the RTL with three rows of the
 mutant table. m11 fails the downstream check (a read of a line while its write-back is in flight),
