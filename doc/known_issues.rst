@@ -100,10 +100,9 @@ Verification gaps
   is checked only on lines that no request evicts (WK-2 and MR-4). Against the walk without its
   WBB claim, MR-4 failed on that limit but its walk still finished within the budget, so no test
   shows requests taking every freed entry from the walk.
-- ``.ci/run`` on a clean clone of the release passed in 31 minutes 55 seconds (1,915 s) on 8 cores
-  with a layout run, an equivalence check and a gate-level run beside it. On the idle machine the
-  run before the last round of timing changes took 17 minutes 58 seconds. The release run has not
-  been timed on an idle machine, nor on 2 cores.
+- ``.ci/run`` on a clean clone of the release passed in 28 minutes 25 seconds (1,705 s) on 8 cores
+  with nothing else running. The run before the new walk and reset tests took 17 minutes 58
+  seconds. It has not been timed on 2 cores.
 - The random soak (``test_soak``) cannot see when the maintenance walk visits a set, so its
   cover points for requests meeting the walk rest on an even spread of the run over the sets. It
   checks no partition counters, no minimum occupancy and no prefetch feedback, and it checks

@@ -1126,10 +1126,10 @@ of simulation, so a compiled image is not reused.
 Run time
 ~~~~~~~~
 
-The full ``.ci/run`` of the release, on a clean clone with an empty HOME, passed in 31 minutes
-55 seconds (1,915 s) on 8 cores while a layout run, an equivalence check, a gate-level run and the
-isolation test ran beside it. The run before the last round of timing changes took 17 minutes
-58 seconds (1,078 s) on the idle machine. The closing table of the release run gave:
+The full ``.ci/run`` of the release, on a clean clone with an empty HOME, passed in 28 minutes
+25 seconds (1,705 s) on 8 cores with nothing else running. A run of the same RTL beside a layout
+run, an equivalence check and a gate-level run took 31 minutes 55 seconds, and the run before
+the new walk and reset tests 17 minutes 58 seconds. The closing table of the release run gave:
 
 .. list-table::
    :header-rows: 1
@@ -1139,31 +1139,31 @@ isolation test ran beside it. The run before the last round of timing changes to
      - Wall time (s)
      - CPU time (s)
    * - ``coverage``
-     - 1,896
-     - 3,509
+     - 1,685
+     - 3,762
    * - ``test``
-     - 1,669
-     - 2,684
+     - 1,457
+     - 2,857
    * - ``mutants-ci``
-     - 1,355
-     - 4,201
+     - 1,183
+     - 4,645
    * - ``formal``
-     - 426
-     - 488
+     - 218
+     - 416
    * - ``lint``
-     - 10
-     - 16
+     - 12
+     - 17
    * - ``elab``
-     - 2
+     - 1
      - 2
    * - ``.ci/run`` in all
-     - 1,915
-     - 10,917
+     - 1,705
+     - 11,716
 
 An earlier run of the same script, before ``test_maint`` was split and the steps were run side
 by side, took 44 minutes while other jobs held about three quarters of the machine.
 
-The CPU time is the better guide on a shared machine. By estimate, its 182 minutes would come to
+The CPU time is the better guide on a shared machine. By estimate, its 195 minutes would come to
 about an hour and a half of wall time on 2 cores, plus the package install, because
 the longest single runs take only a few minutes of CPU time. The mutants take the largest share, much
 of it in the Verilator builds of a unit testbench for every unit row. Right after the earlier run, with the load

@@ -83,7 +83,7 @@ listed in the Known issues document.
 | synthesized netlist from unknown values: outputs known after reset, traffic test | pass | pass, 12 min 30 s | `make gate-synth` |
 | line and branch coverage | at least 90% | 99.7% of lines, 99.3% of branch arms, every cover-point bin hit or excluded | `make coverage` |
 | mutants killed or proved equivalent, at most two waived | all | 38 live rows: 36 killed, 2 proved equivalent, none waived | `make mutants-ci` |
-| CI run on a clean clone | about half an hour | 31 min 55 s (1,915 s) on 8 cores beside a layout run, an equivalence check and a gate-level run | `.ci/run` |
+| CI run on a clean clone | about half an hour | 28 min 25 s (1,705 s) on 8 cores | `.ci/run` |
 
 The layout runs the whole slice at the reduced size of 256 sets and 16 MSHRs with every feature in
 (about 340,000 cells after synthesis), from the same RTL, file lists and SDC as `make synth`,
