@@ -193,7 +193,7 @@ invalidate to 0, which only an error fill makes, and the serial random test has 
 
 The figures are from ``make mutants-ci`` in the ``.ci/run`` of the release, which covers the 38
 live rows and closed with ``36 killed, 2 survived (2 proved equivalent, 0 waived), 0 not built``,
-in 1,355 s of wall time beside the other steps. Every unit with rows is in ``MUTANT_UNITS``, so
+in 1,183 s of wall time beside the other steps. Every unit with rows is in ``MUTANT_UNITS``, so
 ``make mutants`` runs the same rows. Each mutant's build is deleted once its outcome is known,
 and only its logs and results are kept, so the step leaves about 0.8 GB.
 
@@ -822,7 +822,7 @@ The per-file figures are below, for files under 100%.
      - 3210/3220 (99.7%)
      - 1802/1814 (99.3%)
 
-The step took 1,896 s of wall time beside the other steps of ``.ci/run``.
+The step took 1,685 s of wall time beside the other steps of ``.ci/run``.
 
 The misses are not excluded. The wake credit of the ingress (``crl_ingress_wake.sv``) saturates
 only when more than 15 frees are owed to waiters at once, and the wake on a draining WBB read
