@@ -1,0 +1,408 @@
+// Read queues of the regulator. Every partition has a circular queue of DEPTH entries behind a
+// registered ARREADY and a one-entry skid register, and each queue offers its head to the
+// arbiter. A new request links to the youngest held request of its ID in another partition and
+// waits until that one has issued, so requests of one ID leave in acceptance order. The granted
+// head leaves by a one-hot AND-OR and its credit goes back one cycle later.
+module crl_mbr_read_queues
+  import crl_mbr_pkg::*;
+#(
+    parameter int unsigned ID_W  = DEFAULT_ID_W,
+    parameter int unsigned PARTS = DEFAULT_PARTS,
+    parameter int unsigned DEPTH = DEFAULT_READ_DEPTH
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Upstream read address
+    input  logic                    i_s_arvalid,
+    output logic                    o_s_arready,
+    input  logic         [ID_W-1:0] i_s_arid,
+    input  addr_fields_t            i_s_ar,
+
+    output logic [PARTS-1:0] o_credit,
+
+    // Arbitration
+    input  logic [HASHES-1:0] i_hash_blocked,
+    input  logic              i_slot_busy,
+    input  logic              i_issue_ready,
+    output logic [ PARTS-1:0] o_eligible,
+    input  logic [ PARTS-1:0] i_grant,
+
+    // Granted head
+    output logic         [  ID_W-1:0] o_issue_id,
+    output addr_fields_t              o_issue_fields,
+    output logic                      o_issue_burst,
+    output logic         [HASHES-1:0] o_issue_hash,
+    output logic         [HASHES-1:0] o_burst_hash
+);
+
+  localparam int unsigned ENTRIES = PARTS * DEPTH;
+  localparam int unsigned SLOT_W = $clog2(DEPTH);
+  localparam int unsigned SELECT_W = $clog2(PARTS);
+  localparam int unsigned INDEX_W = $clog2(ENTRIES);
+  localparam int unsigned FILL_W = $clog2(DEPTH + 1);
+  localparam int unsigned FIELDS_W = $bits(addr_fields_t);
+
+  if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0) begin : g_bad_depth
+    $error("DEPTH must be a power of two of at least 2");
+  end
+  if (PARTS < 2 || (PARTS & (PARTS - 1)) != 0 || PARTS > (1 << PART_W)) begin : g_bad_parts
+    $error("PARTS must be a power of two from 2 to 2**PART_W");
+  end
+
+  // Entries
+  logic         [ ENTRIES-1:0] valid_r;
+  logic         [ ENTRIES-1:0] youngest_r;
+  logic         [ ENTRIES-1:0] link_valid_r;
+  logic         [ INDEX_W-1:0] link_r            [ENTRIES];
+  logic         [    ID_W-1:0] id_r              [ENTRIES];
+  hash_t                       hash_r            [ENTRIES];
+  logic         [ ENTRIES-1:0] burst_r;
+  addr_fields_t                fields_r          [ENTRIES];
+
+  // Queue pointers
+  logic         [  SLOT_W-1:0] head_r            [  PARTS];
+  logic         [   DEPTH-1:0] head_onehot_r     [  PARTS];
+  logic         [  SLOT_W-1:0] tail_r            [  PARTS];
+  logic         [  FILL_W-1:0] fill_r            [  PARTS];
+  logic         [   PARTS-1:0] full;
+
+  // Port and skid
+  logic                        ready_r;
+  logic                        ready_nxt;
+  logic                        skid_valid_r;
+  logic                        skid_valid_nxt;
+  logic         [    ID_W-1:0] skid_id_r;
+  addr_fields_t                skid_fields_r;
+  logic                        handshake;
+
+  // New request, parked or presented
+  logic                        new_valid;
+  logic         [    ID_W-1:0] new_id;
+  addr_fields_t                new_fields;
+  logic         [SELECT_W-1:0] new_part;
+  logic                        push;
+  logic         [   PARTS-1:0] push_part;
+  logic         [ ENTRIES-1:0] push_entry;
+
+  // Same-ID links
+  logic         [ ENTRIES-1:0] id_match;
+  logic         [   PARTS-1:0] new_link_valid;
+  logic         [ INDEX_W-1:0] new_link;
+  logic         [   PARTS-1:0] link_at_head      [ENTRIES];
+  logic         [ ENTRIES-1:0] link_resolve;
+
+  // Issue
+  logic         [ ENTRIES-1:0] issue_entry;
+  logic         [   PARTS-1:0] credit_r;
+
+  // Heads
+  logic         [   PARTS-1:0] head_valid;
+  logic         [   PARTS-1:0] head_link;
+  logic         [   PARTS-1:0] head_burst;
+  hash_t                       head_hash         [  PARTS];
+  logic         [    ID_W-1:0] head_id           [  PARTS];
+  logic         [FIELDS_W-1:0] head_fields       [  PARTS];
+  logic         [FIELDS_W-1:0] issue_fields_bits;
+  logic         [ ENTRIES-1:0] entry_ready;
+  logic         [  HASHES-1:0] head_hash_onehot  [  PARTS];
+
+  function automatic logic [INDEX_W-1:0] entry_index(input int unsigned part,
+                                                     input int unsigned slot);
+    return INDEX_W'(part * DEPTH + slot);
+  endfunction
+
+  // Registered ready, the reset input keeps it low during reset
+  assign o_s_arready = ready_r && i_rst_n;
+  assign handshake = i_s_arvalid && o_s_arready;
+
+  // A parked request comes first, the channel is not ready while it waits
+  assign new_valid = skid_valid_r || handshake;
+  assign new_id = skid_valid_r ? skid_id_r : i_s_arid;
+  assign new_fields = skid_valid_r ? skid_fields_r : i_s_ar;
+  assign new_part = new_fields.user[SELECT_W-1:0];
+
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) full[p] = fill_r[p] == FILL_W'(DEPTH);
+  end
+
+  // An entry freeing in this cycle makes room for the new request. The grant bit of each
+  // partition goes straight into its own push term, because it arrives late.
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      push_part[p] = new_valid && new_part == SELECT_W'(p) && (!full[p] || i_grant[p]);
+      for (int s = 0; s < DEPTH; s++) begin
+        push_entry[p*DEPTH+s] = push_part[p] && tail_r[p] == SLOT_W'(s);
+      end
+    end
+  end
+
+  assign push = |push_part;
+  assign skid_valid_nxt = new_valid && !push;
+  assign ready_nxt = !skid_valid_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= 1'b1;
+      skid_valid_r <= 1'b0;
+    end else begin
+      ready_r <= ready_nxt;
+      skid_valid_r <= skid_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (handshake) begin
+      skid_id_r <= i_s_arid;
+      skid_fields_r <= i_s_ar;
+    end
+  end
+
+  // Issue of the granted head
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      for (int s = 0; s < DEPTH; s++) begin
+        issue_entry[p*DEPTH+s] = i_grant[p] && head_r[p] == SLOT_W'(s);
+      end
+    end
+  end
+
+  // Youngest held entry of the new ID. It needs no link when it is in the same partition, where
+  // queue order covers it, or when it issues in this cycle. The link bit is formed once for each
+  // partition the request may enter, so that neither the partition nor the grant meets a
+  // broadcast to every entry.
+  always_comb begin
+    new_link = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      id_match[e] = valid_r[e] && youngest_r[e] && id_r[e] == new_id;
+      new_link |= id_match[e] ? INDEX_W'(e) : '0;
+    end
+    for (int p = 0; p < PARTS; p++) begin
+      new_link_valid[p] = 1'b0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (e / DEPTH != p) new_link_valid[p] |= id_match[e] && !issue_entry[e];
+      end
+    end
+  end
+
+  // A link resolves when its target issues. The target's place at its queue head is decoded from
+  // registers, so that the late grant only meets an AND-OR at the end.
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      for (int p = 0; p < PARTS; p++) begin
+        link_at_head[e][p] = link_r[e][INDEX_W-1:SLOT_W] == SELECT_W'(p) &&
+            head_r[p] == link_r[e][SLOT_W-1:0];
+      end
+      link_resolve[e] = |(i_grant & link_at_head[e]);
+    end
+  end
+
+  // Entry state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      youngest_r <= '0;
+      link_valid_r <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (push_entry[e]) begin
+          valid_r[e] <= 1'b1;
+          youngest_r[e] <= 1'b1;
+          link_valid_r[e] <= new_link_valid[e/DEPTH];
+        end else begin
+          if (issue_entry[e]) valid_r[e] <= 1'b0;
+          if (issue_entry[e] || (push && id_match[e])) youngest_r[e] <= 1'b0;
+          if (link_resolve[e]) link_valid_r[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (push_entry[e]) begin
+        link_r[e] <= new_link;
+        id_r[e] <= new_id;
+        hash_r[e] <= id_hash(32'(new_id));
+        burst_r[e] <= new_fields.len != '0;
+        fields_r[e] <= new_fields;
+      end
+    end
+  end
+
+  // Queue pointers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < PARTS; p++) begin
+        head_r[p] <= '0;
+        head_onehot_r[p] <= DEPTH'(1);
+        tail_r[p] <= '0;
+        fill_r[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < PARTS; p++) begin
+        if (i_grant[p]) begin
+          head_r[p] <= head_r[p] + SLOT_W'(1);
+          head_onehot_r[p] <= {head_onehot_r[p][DEPTH-2:0], head_onehot_r[p][DEPTH-1]};
+        end
+        if (push_part[p]) tail_r[p] <= tail_r[p] + SLOT_W'(1);
+        if (push_part[p] && !i_grant[p]) begin
+          fill_r[p] <= fill_r[p] + FILL_W'(1);
+        end else if (i_grant[p] && !push_part[p]) begin
+          fill_r[p] <= fill_r[p] - FILL_W'(1);
+        end
+      end
+    end
+  end
+
+  // Heads and eligibility, from registers only. Every entry is checked against the hash
+  // blocks first, and a one-hot copy of the head pointer selects last. The eligible bits start
+  // the arbiter loop, and the binary pointer has a large fan-out.
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_ready[e] = valid_r[e] && !link_valid_r[e] && !i_hash_blocked[hash_r[e]];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      o_eligible[p] = i_issue_ready && (head_onehot_r[p] & entry_ready[p*DEPTH+:DEPTH]) != '0 &&
+          !(i_slot_busy && (head_onehot_r[p] & burst_r[p*DEPTH+:DEPTH]) != '0);
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      head_valid[p] = 1'b0;
+      head_link[p] = 1'b0;
+      head_burst[p] = 1'b0;
+      head_hash[p] = '0;
+      head_id[p] = '0;
+      head_fields[p] = '0;
+      for (int s = 0; s < DEPTH; s++) begin
+        if (head_r[p] == SLOT_W'(s)) begin
+          head_valid[p] = valid_r[entry_index(p, s)];
+          head_link[p] = link_valid_r[entry_index(p, s)];
+          head_burst[p] = burst_r[entry_index(p, s)];
+          head_hash[p] = hash_r[entry_index(p, s)];
+          head_id[p] = id_r[entry_index(p, s)];
+          head_fields[p] = fields_r[entry_index(p, s)];
+        end
+      end
+      head_hash_onehot[p] = HASHES'(1) << head_hash[p];
+    end
+  end
+
+  // Granted head out. Its ID hash goes out one-hot as well, apart for a request and a burst, so
+  // that the outstanding counts and the error slot take the late grant through an AND-OR alone.
+  always_comb begin
+    o_issue_id = '0;
+    issue_fields_bits = '0;
+    o_issue_burst = 1'b0;
+    o_issue_hash = '0;
+    o_burst_hash = '0;
+    for (int p = 0; p < PARTS; p++) begin
+      o_issue_hash |= head_hash_onehot[p] & {HASHES{i_grant[p] && !head_burst[p]}};
+      o_burst_hash |= head_hash_onehot[p] & {HASHES{i_grant[p] && head_burst[p]}};
+      o_issue_id |= head_id[p] & {ID_W{i_grant[p]}};
+      issue_fields_bits |= head_fields[p] & {FIELDS_W{i_grant[p]}};
+      o_issue_burst |= head_burst[p] && i_grant[p];
+    end
+  end
+
+  assign o_issue_fields = addr_fields_t'(issue_fields_bits);
+
+  // Credits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r <= '0;
+    end else begin
+      credit_r <= i_grant;
+    end
+  end
+
+  assign o_credit = credit_r;
+
+`ifndef SYNTHESIS
+  // Entries taken less credits returned, per partition
+  int credit_balance[PARTS];
+  logic [ENTRIES-1:0] link_ok;
+  logic [ENTRIES-1:0] youngest_ok;
+  logic [PARTS-1:0] head_blocked;
+
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) head_blocked[p] = i_hash_blocked[head_hash[p]];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < PARTS; p++) credit_balance[p] <= 0;
+    end else begin
+      for (int p = 0; p < PARTS; p++) begin
+        credit_balance[p] <= credit_balance[p] + int'(push_part[p]) - int'(o_credit[p]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      link_ok[e] = !(valid_r[e] && link_valid_r[e]) ||
+          (valid_r[link_r[e]] && id_r[link_r[e]] == id_r[e] &&
+           link_r[e][INDEX_W-1:SLOT_W] != SELECT_W'(e / DEPTH));
+      youngest_ok[e] = valid_r[e] || !youngest_r[e];
+    end
+  end
+
+  for (genvar p = 0; p < PARTS; p++) begin : g_part_checks
+    a_credit_outstanding :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        credit_balance[p] >= int'(o_credit[p]) &&
+        credit_balance[p] - int'(o_credit[p]) <= int'(DEPTH));
+    a_push_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        push_part[p] |-> !full[p] || i_grant[p]);
+    a_head_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        head_onehot_r[p] == DEPTH'(1) << head_r[p]);
+    a_fill :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r[p] <= FILL_W'(DEPTH));
+  end
+
+  a_no_handshake_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_s_arready);
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_grant));
+  a_grant_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_grant & ~o_eligible) == '0);
+  a_parked_not_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> !o_s_arready);
+  a_ready_follows_skid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_r == !skid_valid_r);
+  a_parked_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      skid_valid_r && !push |=> skid_valid_r && $stable(
+      skid_id_r
+  ) && $stable(
+      skid_fields_r
+  ));
+  a_one_youngest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) new_valid |-> $onehot0(id_match));
+  a_youngest_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &youngest_ok);
+  a_link_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &link_ok);
+  a_issue_hash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_issue_hash | o_burst_hash) == ((i_grant != '0) ? HASHES'(1) << id_hash(
+      32'(o_issue_id)
+  ) : '0));
+  a_burst_hash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_burst_hash != '0) == (i_grant != '0 && o_issue_burst));
+  a_eligible_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_eligible == (i_issue_ready ? head_valid & ~head_link & ~(head_burst & {PARTS{i_slot_busy}}) &
+      ~head_blocked : '0));
+`endif
+
+endmodule
