@@ -270,3 +270,82 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
      - minor
      - Each ready register's output is gated by the reset input.
      - ``test_ready.test_requests_on_the_reset_edge``, assertion ``a_no_handshake_in_reset``
+
+Bandwidth regulator
+-------------------
+
+The plan of the regulator was reviewed in the same way before its RTL was written, which gave
+RG-1 to RG-5. RG-6 was found while the units were written. Tests named ``test_mbr_review`` are
+cocotb tests in ``dv/mbr``, and the order model runs with ``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RG-1
+     - Partition A is hard-limited at MAX_RATE 0.01 and fills a request table of 64 entries shared
+       by all partitions. Its next AR waits in the skid register and blocks the channel, so
+       partition V (MIN_RATE 0.5) behind it gets about 0.01 beats per cycle. With MAX_RATE 0 every
+       partition hangs.
+     - critical
+     - Each partition has its own read and write queue of four entries and its own credit pulses.
+       A master that ignores credits is still served, and the blocking of the port while its
+       request is parked is documented.
+     - ``test_mbr_review.test_rg1_blocked_partition_beside_guarantee`` (A at MAX_RATE 0 with a
+       hard limit, V at MIN_RATE 0.5, master keeping to credits, V's rate),
+       ``test_mbr_review.test_rg1_master_ignoring_credits`` (A's request parked at the port, V
+       resumes once A's rate is raised)
+   * - RG-2
+     - V reads with MIN_RATE 0.5 while A writes at reset values. The AR arbiter never sees A and
+       the AW arbiter never sees V, so class 0 never competes, and the controller's split between
+       reads and writes gives V less than 0.5.
+     - critical
+     - A port bucket is refilled at PORT_RATE and charged by every issue on both channels.
+       Classes 1 and 2 issue only while it is at or above zero. The guarantee holds while the sum
+       of MIN_RATE is at most PORT_RATE.
+     - ``test_mbr_review.test_rg2_reads_guaranteed_beside_writes`` (controller sustaining 0.94
+       beats per cycle mixed, A writing at full demand, V at least 0.5 within the stated
+       tolerance)
+   * - RG-3
+     - The bucket loop (class decode, lowest class, 16-way round-robin, 24-bit add, cut and floor)
+       takes about 3.9 ns against 2.35 ns. A 24-bit bucket also overflows at BURST above 2,047, so
+       an idle hard-limited partition wraps negative.
+     - major
+     - Each bucket's next level for a charge of 0, 1 or 2 beats is computed, cut and floored from
+       registered values, and the grants pick one. Buckets are 25 bits wide.
+     - Synthesis of the regulator at 0 ps, ``test_mbr_review.test_rg3_full_burst_after_idle``
+       (BURST 4,095 after a long idle time, the partition issues at once)
+   * - RG-4
+     - An ARLEN 15 read every 120 cycles is picked ahead of every class and charged nothing, and
+       it stops the whole AR channel until every outstanding read has returned. Other partitions
+       get about 3% of their guarantee.
+     - major
+     - Bursts go through their partition's class and are charged one beat. A one-entry error slot
+       per channel waits only for outstanding requests of the burst's ID hash, and requests of
+       that hash are held meanwhile.
+     - ``test_mbr_review.test_rg4_error_bursts_beside_guarantee`` (bursts from one partition every
+       120 cycles beside a partition at MIN_RATE 0.5, whose rate holds),
+       ``test_mbr_review.test_rg4_slverr_order`` (SLVERR against earlier and later reads of its
+       ID), order model
+   * - RG-5
+     - A hard-limited partition with MIN_RATE 0.5 and MAX_RATE 0.25 is class 0 whenever its
+       minimum bucket is non-negative, so it issues about 0.5 beats per cycle against a limit of
+       0.25. The same happens for a while when software lowers MAX_RATE before MIN_RATE.
+     - major
+     - Class NONE (hard limit and maximum bucket below zero) is decided before class 0.
+     - ``test_mbr_review.test_rg5_min_above_max_with_hard_limit`` (the limit bound holds over
+       100,000 cycles), ``test_mbr_review.test_rg5_rate_writes_in_either_order``
+   * - RG-6
+     - The W beat is taken into an input register before the RAM, and an entry frees only after
+       its beat was sent on W. One write entry is then busy for at least six cycles between
+       issues under a two-cycle credit loop, so four entries give at most about 0.67 writes per
+       cycle against the 0.95 required.
+     - major
+     - The beat is written into the RAM in its handshake cycle and read out into the W output
+       queue in the AW issue cycle, so the entry frees at issue.
+     - ``test_mbr_review.test_rg6_write_rate_with_credit_loop``
