@@ -2,7 +2,8 @@
 
 RUMUR ?= rumur
 CC ?= cc
-CFLAGS ?= -O2 -mcx16
+# At -O2 the C of one run takes two minutes to compile and checks no faster
+CFLAGS ?= -O1 -mcx16
 TIMEOUT ?= 300
 THREADS ?= 1
 BUILD ?= $(abspath ../../../build/mbr_protocol)
@@ -12,7 +13,7 @@ MODEL := crl_mbr_order.m
 RUMURFLAGS ?= --pack-state off --threads $(THREADS) --deadlock-detection stuttering
 
 RUNS := reads writes reads_credit writes_credit
-MUTANTS := mu_no_links mu_slot_no_wait mu_slot_no_block
+MUTANTS := mu_no_links mu_slot_no_wait mu_slot_no_block mu_w_newest_first mu_skid_stays
 
 .PHONY: all runs mutants tools clean
 
@@ -44,10 +45,13 @@ EDIT_mu_slot_no_wait := $(SMALL_READS) -e 's/RULE_SLOT_WAITS: true/RULE_SLOT_WAI
 EXPECT_mu_slot_no_wait := response out of order for its ID
 EDIT_mu_slot_no_block := $(SMALL_READS) -e 's/RULE_SLOT_BLOCKS: true/RULE_SLOT_BLOCKS: false/'
 EXPECT_mu_slot_no_block := another response between the beats of an error burst
+EDIT_mu_w_newest_first := $(WRITES) -e 's/f := oldw.fifo\[0\];/f := oldw.fifo[oldw.fifo_count - 1];/'
+EXPECT_mu_w_newest_first := W beat taken for another write
+EDIT_mu_skid_stays := $(SMALL_READS) -e 's/if old.q\[p\].count < DEPTH | freed = p then/if false then/'
+EXPECT_mu_skid_stays := deadlock
 
-# The C of a model takes about two minutes to compile at -O2. The mutants fail
-# within seconds, so they are built without optimisation.
-$(addprefix $(BUILD)/,$(MUTANTS)): CFLAGS := -O0 -mcx16
+# The mutants fail within seconds, so they are built without optimisation
+$(addprefix $(BUILD)/,$(MUTANTS)): CFLAGS := -O0 -w -mcx16
 
 $(BUILD):
 	mkdir -p $@
