@@ -344,8 +344,13 @@ cocotb tests in ``dv/mbr``, and the order model runs with ``make model``.
      - The W beat is taken into an input register before the RAM, and an entry frees only after
        its beat was sent on W. One write entry is then busy for at least six cycles between
        issues under a two-cycle credit loop, so four entries give at most about 0.67 writes per
-       cycle against the 0.95 required.
+       cycle against the 0.95 required. With that fixed, WREADY still rose only after the AW was
+       queued, so the beat came a cycle after its AW and the loop was five cycles (0.8 writes per
+       cycle, measured).
      - major
-     - The beat is written into the RAM in its handshake cycle and read out into the W output
-       queue in the AW issue cycle, so the entry frees at issue.
-     - ``test_mbr_review.test_rg6_write_rate_with_credit_loop``
+     - The beat is written into the RAM at the end of the cycle in which both it and its entry
+       exist, and read out into the W output queue in the AW issue cycle, so the entry frees at
+       issue. WREADY is also high while no write waits, so a beat comes with its AW or one beat
+       ahead of it in a one-beat early register, and the loop is four cycles.
+     - ``test_mbr_review.test_rg6_one_partition_write_loop``,
+       ``test_mbr_perf.test_issue_rate_one_partition``, queue unit testbench
