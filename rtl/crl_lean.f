@@ -6,6 +6,7 @@
 crl_pkg.sv
 crl_ram_1p.sv
 crl_ram_1r1w.sv
+crl_reset_seen.sv
 crl_wrr_arbiter.sv
 crl_ingress_wake.sv
 crl_ingress_write_queue.sv

@@ -150,17 +150,14 @@ module crl_tag_choice
 
   // Assertions
 `ifndef SYNTHESIS
-  // The checks start at the first reset, because every input may be unknown or random before
-  // it. The flag is cleared at time zero, after a random start has filled the state.
+  // The checks start at the first reset, because every input may be unknown or random before it
   bit reset_seen;
 
-  initial reset_seen = 1'b0;
-
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  crl_reset_seen u_reset_seen (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_seen (reset_seen)
+  );
 
   a_join_ways_only_for_builds :
   assert final (!reset_seen || !i_valid || join_build || ((o_candidates & join_ways) == '0));
