@@ -189,6 +189,11 @@ channels follow the AXI4 and APB4 handshake rules.
      - out
      - 1, 4, 3, 4
      - Constant 0, 4'b0011, 0 and 0
+   * - o_m_aruser
+     - out
+     - 4
+     - Partition of the MSHR that owns the read. This is the requester's partition, or the
+       stash partition for a stash write and the join partition for a join build.
    * - i_m_rvalid, o_m_rready
      - in, out
      - 1
@@ -217,6 +222,12 @@ channels follow the AXI4 and APB4 handshake rules.
      - out
      - 1, 4, 3, 4
      - Constant 0, 4'b0011, 0 and 0
+   * - o_m_awuser
+     - out
+     - 4
+     - Partition of the write. A write-back of a victim or by maintenance carries the partition
+       that owned the line. A noalloc write and the write bytes of a failed fill carry the
+       requester's partition, chosen as for o_m_aruser.
    * - o_m_wvalid, i_m_wready
      - out, in
      - 1

@@ -28,6 +28,9 @@ crl_fill_slots.sv
 crl_mshr_file.sv
 crl_bank.sv
 crl_data_banks.sv
+crl_wbb_entries.sv
+crl_wbb_drain.sv
+crl_wbb_read_queue.sv
 crl_wbb.sv
 crl_read_tracker.sv
 crl_responses.sv

@@ -11,14 +11,17 @@ module crl_mshr_ar_queue
     input logic                     i_push_valid,
     input logic       [INDEX_W-1:0] i_push_index,
     input line_addr_t               i_push_line,
+    input part_t                    i_push_part,
 
-    // Line of every MSHR, read when a queued index reaches the port
+    // Line and partition of every MSHR, read when a queued index reaches the port
     input line_addr_t i_line[MSHRS],
+    input part_t      i_part[MSHRS],
 
-    output logic                o_m_arvalid,
-    input  logic                i_m_arready,
-    output logic [MEM_ID_W-1:0] o_m_arid,
-    output logic [  ADDR_W-1:0] o_m_araddr
+    output logic                 o_m_arvalid,
+    input  logic                 i_m_arready,
+    output logic  [MEM_ID_W-1:0] o_m_arid,
+    output logic  [  ADDR_W-1:0] o_m_araddr,
+    output part_t                o_m_aruser
 );
 
   localparam int unsigned PTR_W = $clog2(MSHRS);
@@ -31,6 +34,7 @@ module crl_mshr_ar_queue
   logic                     port_valid_r;
   logic       [INDEX_W-1:0] port_index_r;
   line_addr_t               port_line_r;
+  part_t                    port_part_r;
 
   logic                     port_open;
   logic                     queue_empty;
@@ -39,6 +43,7 @@ module crl_mshr_ar_queue
   logic                     load_direct;
   logic       [INDEX_W-1:0] head_index;
   line_addr_t               head_line;
+  part_t                    head_part;
 
   function automatic logic [PTR_W-1:0] ptr_next(input logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(MSHRS - 1)) ? '0 : ptr + PTR_W'(1);
@@ -78,15 +83,20 @@ module crl_mshr_ar_queue
     end
   end
 
-  // Queue head and its line, read by compare so that no index passes the last entry
+  // Queue head with its line and partition, read by compare so that no index passes the last
+  // entry
   always_comb begin
     head_index = queue_r[0];
     for (int k = 1; k < MSHRS; k++) begin
       if (head_r == PTR_W'(k)) head_index = queue_r[k];
     end
     head_line = i_line[0];
+    head_part = i_part[0];
     for (int m = 1; m < MSHRS; m++) begin
-      if (head_index == INDEX_W'(m)) head_line = i_line[m];
+      if (head_index == INDEX_W'(m)) begin
+        head_line = i_line[m];
+        head_part = i_part[m];
+      end
     end
   end
 
@@ -103,18 +113,22 @@ module crl_mshr_ar_queue
     if (!i_rst_n) begin
       port_index_r <= '0;
       port_line_r  <= '0;
+      port_part_r  <= '0;
     end else if (pop) begin
       port_index_r <= head_index;
       port_line_r  <= head_line;
+      port_part_r  <= head_part;
     end else if (load_direct) begin
       port_index_r <= i_push_index;
       port_line_r  <= i_push_line;
+      port_part_r  <= i_push_part;
     end
   end
 
   assign o_m_arvalid = i_rst_n && port_valid_r;
   assign o_m_arid = MEM_ID_W'(port_index_r);
   assign o_m_araddr = {port_line_r, OFFSET_W'(0)};
+  assign o_m_aruser = port_part_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -128,6 +142,8 @@ module crl_mshr_ar_queue
       o_m_arid
   ) && $stable(
       o_m_araddr
+  ) && $stable(
+      o_m_aruser
   ));
 `endif
 

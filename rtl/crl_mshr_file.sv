@@ -34,16 +34,17 @@ module crl_mshr_file
     output logic         [FILL_SLOTS-1:0] o_fill_freed,
 
     // Downstream read
-    output logic                o_m_arvalid,
-    input  logic                i_m_arready,
-    output logic [MEM_ID_W-1:0] o_m_arid,
-    output logic [  ADDR_W-1:0] o_m_araddr,
-    input  logic                i_m_rvalid,
-    output logic                o_m_rready,
-    input  logic [MEM_ID_W-1:0] i_m_rid,
-    input  logic [  DATA_W-1:0] i_m_rdata,
-    input  logic [         1:0] i_m_rresp,
-    input  logic                i_m_rlast,
+    output logic                 o_m_arvalid,
+    input  logic                 i_m_arready,
+    output logic  [MEM_ID_W-1:0] o_m_arid,
+    output logic  [  ADDR_W-1:0] o_m_araddr,
+    output part_t                o_m_aruser,
+    input  logic                 i_m_rvalid,
+    output logic                 o_m_rready,
+    input  logic  [MEM_ID_W-1:0] i_m_rid,
+    input  logic  [  DATA_W-1:0] i_m_rdata,
+    input  logic  [         1:0] i_m_rresp,
+    input  logic                 i_m_rlast,
 
     // Data banks
     input  logic        [     BANKS-1:0] i_marker_valid,
@@ -111,6 +112,7 @@ module crl_mshr_file
   mshr_cmd_t                       cmd_r;
   // verilator lint_on UNUSEDSIGNAL
   line_addr_t                      status_line        [MSHRS];
+  part_t                           status_part        [MSHRS];
   logic         [     INDEX_W-1:0] merge_prev_index_r;
 
   // Fill beat and hand-over
@@ -503,11 +505,14 @@ module crl_mshr_file
       .i_push_valid(alloc),
       .i_push_index(cmd_index),
       .i_push_line (i_cmd.line),
+      .i_push_part (i_cmd.part),
       .i_line      (status_line),
+      .i_part      (status_part),
       .o_m_arvalid (o_m_arvalid),
       .i_m_arready (i_m_arready),
       .o_m_arid    (o_m_arid),
-      .o_m_araddr  (o_m_araddr)
+      .o_m_araddr  (o_m_araddr),
+      .o_m_aruser  (o_m_aruser)
   );
 
   // Allocation permits
@@ -543,6 +548,7 @@ module crl_mshr_file
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
       status_line[m] = o_status[m].line;
+      status_part[m] = o_status[m].part;
     end
   end
 

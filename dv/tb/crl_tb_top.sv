@@ -68,6 +68,7 @@ module crl_tb_top
     output logic [         3:0] m_axi_awcache,
     output logic [         2:0] m_axi_awprot,
     output logic [         3:0] m_axi_awqos,
+    output logic [  PART_W-1:0] m_axi_awuser,
 
     output logic              m_axi_wvalid,
     input  logic              m_axi_wready,
@@ -91,6 +92,7 @@ module crl_tb_top
     output logic [         3:0] m_axi_arcache,
     output logic [         2:0] m_axi_arprot,
     output logic [         3:0] m_axi_arqos,
+    output logic [  PART_W-1:0] m_axi_aruser,
 
     input  logic                m_axi_rvalid,
     output logic                m_axi_rready,
@@ -186,6 +188,7 @@ module crl_tb_top
       .o_m_awcache(m_axi_awcache),
       .o_m_awprot(m_axi_awprot),
       .o_m_awqos(m_axi_awqos),
+      .o_m_awuser(m_axi_awuser),
 
       .o_m_wvalid(m_axi_wvalid),
       .i_m_wready(m_axi_wready),
@@ -209,6 +212,7 @@ module crl_tb_top
       .o_m_arcache(m_axi_arcache),
       .o_m_arprot(m_axi_arprot),
       .o_m_arqos(m_axi_arqos),
+      .o_m_aruser(m_axi_aruser),
 
       .i_m_rvalid(m_axi_rvalid),
       .o_m_rready(m_axi_rready),
