@@ -1,8 +1,9 @@
 // Write queues of the regulator. Every partition has a circular queue of DEPTH entries behind a
 // registered AWREADY and a one-entry skid register, with the same-ID links of the read queues.
-// W beats are taken in AW acceptance order from an order queue of entry indices. A single beat
-// goes into the beat RAM at its entry index, a burst's beats are counted and dropped, and a
-// write becomes eligible once its beats are in. The RAM is read in the grant cycle.
+// W beats are taken in AW acceptance order. A beat goes to the oldest write still waiting for
+// beats, else to the write entering its queue in the same cycle, else into a one-beat early
+// register that is handed to the next write to enter. A single beat is kept in the beat RAM at its
+// entry index and read in the grant cycle, and a burst's beats are counted and dropped.
 module crl_mbr_write_queues
   import crl_mbr_pkg::*;
 #(
@@ -136,6 +137,7 @@ module crl_mbr_write_queues
   logic                        wready_nxt;
   logic         [         1:0] order_step;
   logic                        w_handshake;
+  write_beat_t                 w_beat;
   logic         [ INDEX_W-1:0] w_index;
   logic         [   LEN_W-1:0] w_len_r;
   logic         [   LEN_W-1:0] w_len_nxt;
@@ -145,10 +147,30 @@ module crl_mbr_write_queues
   logic                        w_last;
   logic                        w_pop;
   logic         [ ENTRIES-1:0] w_done_entry;
+  logic                        order_waiting;
+  logic                        order_push;
+  logic                        w_to_head;
+
+  // Beat of the new request
+  logic         [ INDEX_W-1:0] new_index;
+  logic                        new_burst;
+  logic                        new_beat;
+  logic                        new_done;
+  logic                        new_write;
+  logic                        push_full;
+
+  // Early register
+  write_beat_t                 early_beat_r;
+  logic                        early_valid_r;
+  logic                        early_valid_nxt;
+  logic                        deferred_r;
+  logic                        deferred_nxt;
+  logic         [ INDEX_W-1:0] deferred_index_r;
 
   // Beat RAM
   logic                        ram_rd_en;
   logic                        ram_wr_en;
+  logic         [ INDEX_W-1:0] ram_wr_addr;
   write_beat_t                 ram_wr_data;
   logic         [ WBEAT_W-1:0] ram_rd_data;
   logic                        wbeat_valid_r;
@@ -263,7 +285,7 @@ module crl_mbr_write_queues
           valid_r[e] <= 1'b1;
           youngest_r[e] <= 1'b1;
           link_valid_r[e] <= new_link_valid[e/DEPTH];
-          beat_done_r[e] <= 1'b0;
+          beat_done_r[e] <= new_done;
         end else begin
           if (w_done_entry[e]) beat_done_r[e] <= 1'b1;
           if (issue_entry[e]) valid_r[e] <= 1'b0;
@@ -382,10 +404,49 @@ module crl_mbr_write_queues
 
   assign o_credit = credit_r;
 
-  // W order of the accepted writes
+  // W port
   assign o_s_wready = wready_r && i_rst_n;
   assign w_handshake = i_s_wvalid && o_s_wready;
+  assign w_beat = '{strb: i_s_wstrb, data: i_s_wdata};
+  assign order_waiting = order_fill_r != '0;
+  assign w_to_head = w_handshake && order_waiting;
 
+  // Beat for the new request
+  assign new_index = {new_part, tail_r[new_part]};
+  assign new_burst = new_fields.len != '0;
+  assign new_beat = early_valid_r || (w_handshake && !order_waiting);
+  assign new_done = new_beat && !new_burst;
+  assign push_full = (push_part & full) != '0;
+
+  // A new request with room in its queue always enters, so the direct write needs no grant
+  assign new_write = new_valid && new_done && !full[new_part];
+
+  // A write that enters a full queue in the cycle its head issues takes the slot being read, and
+  // a RAM read and write of one word in a cycle returns unknown data. Its beat stays in the early
+  // register and is written in the next cycle, with WREADY low for that cycle. The entry is not
+  // at its queue head before then, because DEPTH is at least 2.
+  assign deferred_nxt = push_full && new_done;
+  assign early_valid_nxt = new_beat && !push;
+  assign wready_nxt = !(early_valid_nxt || deferred_nxt);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      early_valid_r <= 1'b0;
+      deferred_r <= 1'b0;
+      wready_r <= 1'b1;
+    end else begin
+      early_valid_r <= early_valid_nxt;
+      deferred_r <= deferred_nxt;
+      wready_r <= wready_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w_handshake && !order_waiting) early_beat_r <= w_beat;
+    if (deferred_nxt) deferred_index_r <= new_index;
+  end
+
+  // W order of the writes still waiting for beats
   always_comb begin
     w_index = '0;
     w_next_index = '0;
@@ -414,13 +475,14 @@ module crl_mbr_write_queues
 
   // A burst takes AWLEN + 1 beats, the last one completes the write
   assign w_last  = beat_count_r == w_len_r;
-  assign w_pop   = w_handshake && w_last;
+  assign w_pop   = w_to_head && w_last;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) w_done_entry[e] = w_pop && w_index == INDEX_W'(e);
   end
 
-  assign order_step = {push, w_pop};
+  assign order_push = push && !new_done;
+  assign order_step = {order_push, w_pop};
 
   always_comb begin
     case (order_step)
@@ -430,9 +492,7 @@ module crl_mbr_write_queues
     endcase
   end
 
-  // WREADY from the push and the fill, not from the sum, because the push depends on the grant
-  assign wready_nxt = push || (order_fill_r != '0 && !(order_fill_r == ORDER_W'(1) && w_pop));
-
+  // A burst that took its first beat on entry is the only write waiting, so it starts the count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       order_head_r <= '0;
@@ -440,25 +500,29 @@ module crl_mbr_write_queues
       order_fill_r <= '0;
       beat_count_r <= '0;
       w_len_r <= '0;
-      wready_r <= 1'b0;
     end else begin
       if (w_pop) order_head_r <= order_head_r + INDEX_W'(1);
-      if (push) order_tail_r <= order_tail_r + INDEX_W'(1);
+      if (order_push) order_tail_r <= order_tail_r + INDEX_W'(1);
       order_fill_r <= order_fill_nxt;
-      if (w_handshake) beat_count_r <= w_last ? '0 : beat_count_r + LEN_W'(1);
-      wready_r <= wready_nxt;
-      w_len_r  <= w_len_nxt;
+      if (w_to_head) begin
+        beat_count_r <= w_last ? '0 : beat_count_r + LEN_W'(1);
+      end else if (push && new_beat && new_burst) begin
+        beat_count_r <= LEN_W'(1);
+      end
+      w_len_r <= w_len_nxt;
     end
   end
 
+  // The free slot at the tail takes the new index in every cycle, so the late push only moves
+  // the tail. A full order queue has no free slot unless its head leaves in the same cycle.
   always_ff @(posedge i_clk) begin
-    if (push) order_r[order_tail_r] <= {new_part, tail_r[new_part]};
+    if (order_fill_r != ORDER_W'(ENTRIES) || w_pop) order_r[order_tail_r] <= new_index;
   end
 
-  // Beat RAM. The RAM never reads and writes one word in a cycle, because the granted write has
-  // its beat in already and the write at the W head has not.
-  assign ram_wr_en   = w_handshake && !w_burst;
-  assign ram_wr_data = '{strb: i_s_wstrb, data: i_s_wdata};
+  // Beat RAM. The address select comes from registers, only the new index meets the AW input.
+  assign ram_wr_en   = (w_to_head && !w_burst) || new_write || deferred_r;
+  assign ram_wr_addr = order_waiting ? w_index : deferred_r ? deferred_index_r : new_index;
+  assign ram_wr_data = (early_valid_r || deferred_r) ? early_beat_r : w_beat;
   assign ram_rd_en   = issue && !o_issue_burst;
 
   crl_ram_1r1w #(
@@ -470,7 +534,7 @@ module crl_mbr_write_queues
       .i_rd_addr(issue_index),
       .o_rd_data(ram_rd_data),
       .i_wr_en  (ram_wr_en),
-      .i_wr_addr(w_index),
+      .i_wr_addr(ram_wr_addr),
       .i_wr_data(ram_wr_data),
       .i_wr_mask({WBEAT_W{1'b1}})
   );
@@ -552,25 +616,61 @@ module crl_mbr_write_queues
   assert property (@(posedge i_clk) disable iff (!i_rst_n) new_valid |-> $onehot0(id_match));
   a_youngest_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &youngest_ok);
-  a_w_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_handshake |-> order_fill_r != '0);
   a_wready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wready_r == (order_fill_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wready_r == !(early_valid_r || deferred_r));
   a_order_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push |-> order_fill_r < ORDER_W'(ENTRIES) || w_pop);
+      order_push |-> order_fill_r < ORDER_W'(ENTRIES) || w_pop);
   a_w_head_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       order_fill_r != '0 |-> valid_r[w_index] && !beat_done_r[w_index]);
   a_beat_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       order_fill_r != '0 |-> beat_count_r <= w_len_r);
+  a_beat_count_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      order_fill_r == '0 |-> beat_count_r == '0);
   a_w_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       order_fill_r != '0 |-> w_len_r == fields_r[w_index].len);
   a_ram_no_collision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ram_rd_en && ram_wr_en |-> issue_index != w_index);
+      ram_rd_en && ram_wr_en |-> issue_index != ram_wr_addr);
+
+  // Early register
+  a_early_no_overwrite :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      early_valid_r || deferred_r |-> !w_handshake);
+  a_early_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(early_valid_r && deferred_r));
+  a_early_no_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      early_valid_r || deferred_r |-> order_fill_r == '0);
+  a_early_wready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      early_valid_r && order_fill_r == '0 |-> !o_s_wready);
+  a_early_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      early_valid_r && !push |=> early_valid_r && $stable(
+      early_beat_r
+  ));
+  a_early_to_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      early_valid_r && push && !new_burst && !push_full |->
+      ram_wr_en && ram_wr_addr == new_index && ram_wr_data == early_beat_r);
+  a_early_to_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      early_valid_r && push && new_burst |=> order_fill_r != '0 && beat_count_r == LEN_W'(1) &&
+      w_index == $past(
+      new_index
+  ));
+  a_deferred_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      deferred_r |-> ram_wr_en && ram_wr_addr == deferred_index_r && ram_wr_data == early_beat_r);
+  a_deferred_not_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      deferred_r |-> !(issue && issue_index == deferred_index_r));
   a_link_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &link_ok);
   a_issue_hash :

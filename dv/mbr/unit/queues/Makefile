@@ -31,7 +31,8 @@ CASES := \
 	write_bursts:write:+cycles=20000+p_burst=40+len_max=6+p_wvalid=50+seed=13 \
 	write_stream:write:+cycles=20000+p_valid=40+p_wvalid=95+p_grant=95+p_burst=40+seed=23 \
 	write_ids:write:+cycles=20000+ids_used=2+p_block=0+p_busy=0+p_ready=100+p_wvalid=95+seed=17 \
-	write_small:write_small:+cycles=20000+ids_used=2+p_valid=80+seed=19
+	write_small:write_small:+cycles=20000+ids_used=2+p_valid=80+seed=19 \
+	write_early:write:+cycles=200+script=1+p_grant=100+p_block=0+p_busy=0+p_ready=100+ids_used=64
 
 build_params = $(word 2,$(subst :, ,$(1))) $(word 3,$(subst :, ,$(1))) \
 	$(word 4,$(subst :, ,$(1))) $(word 5,$(subst :, ,$(1)))

@@ -23,6 +23,7 @@ module tb_mbr_queues
   int ids_used = 4;
   int parts_used = PARTS;
   int len_max = 3;
+  bit script = 1'b0;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -146,6 +147,9 @@ module tb_mbr_queues
   bit expect_wbeat_valid = 1'b0;
   write_beat_t expect_wbeat;
   logic [PARTS-1:0] expect_eligible;
+  bit early_valid = 1'b0;
+  write_beat_t early_beat;
+  bit deferred = 1'b0;
 
   // Statistics
   int errors = 0;
@@ -155,6 +159,12 @@ module tb_mbr_queues
   int stat_held_by_order = 0;
   int stat_bursts = 0;
   int stat_beats = 0;
+  int stat_with_aw = 0;
+  int stat_early = 0;
+  int stat_early_waits = 0;
+  int stat_early_burst = 0;
+  int stat_early_parked = 0;
+  int stat_deferred = 0;
 
   function automatic logic [3:0] fold_id(input logic [ID_W-1:0] id);
     logic [31:0] wide;
@@ -206,32 +216,118 @@ module tb_mbr_queues
   bit a_taken = 1'b0;
   bit w_taken = 1'b0;
 
-  task automatic drive();
-    if (avalid && !a_taken) begin
-      // held request stays
-    end else if (chance(p_valid)) begin
-      avalid = 1'b1;
-      aid = ID_W'(range(0, ids_used - 1));
-      afields.addr = {16'(rnd()), 32'(rnd())};
-      afields.len = chance(p_burst) ? LEN_W'(range(1, len_max)) : '0;
-      afields.size = 3'(rnd());
-      afields.burst = 2'(rnd());
-      afields.lock = 1'(rnd());
-      afields.cache = 4'(rnd());
-      afields.prot = 3'(rnd());
-      afields.qos = 4'(rnd());
-      afields.user = PART_W'(range(0, parts_used - 1));
-    end else begin
-      avalid = 1'b0;
+  task automatic new_request();
+    avalid = 1'b1;
+    aid = ID_W'(range(0, ids_used - 1));
+    afields.addr = {16'(rnd()), 32'(rnd())};
+    afields.len = chance(p_burst) ? LEN_W'(range(1, len_max)) : '0;
+    afields.size = 3'(rnd());
+    afields.burst = 2'(rnd());
+    afields.lock = 1'(rnd());
+    afields.cache = 4'(rnd());
+    afields.prot = 3'(rnd());
+    afields.qos = 4'(rnd());
+    afields.user = PART_W'(range(0, parts_used - 1));
+  endtask
+
+  task automatic new_beat();
+    wvalid = 1'b1;
+    for (int k = 0; k < DATA_W / 32; k++) wdata[32*k+:32] = rnd();
+    for (int k = 0; k < STRB_W / 32; k++) wstrb[32*k+:32] = rnd();
+  endtask
+
+  // Directed steps, each applied after its gap once the channels it uses are free
+  typedef struct {
+    int gap;
+    bit aw;
+    int part;
+    int len;
+    bit w;
+    bit grants;
+  } step_t;
+
+  step_t steps[$];
+  int step_index = 0;
+  int step_wait = 0;
+  bit grants_on = 1'b1;
+
+  function automatic void add_step(input int gap, input bit aw, input int part, input int len,
+                                   input bit w, input bit grants);
+    steps.push_back('{gap: gap, aw: aw, part: part % PARTS, len: len, w: w, grants: grants});
+  endfunction
+
+  function automatic void build_script();
+    // W together with its AW
+    add_step(2, 1, 0, 0, 1, 1);
+
+    // One early beat, then its AW
+    add_step(4, 0, 0, 0, 1, 1);
+    add_step(2, 1, 1, 0, 0, 1);
+
+    // A second early beat waits until the first has found its write
+    add_step(4, 0, 0, 0, 1, 1);
+    add_step(1, 0, 0, 0, 1, 1);
+    add_step(3, 1, 2, 0, 0, 1);
+    add_step(3, 1, 2, 0, 0, 1);
+
+    // Early first beat of a three-beat burst
+    add_step(4, 0, 0, 0, 1, 1);
+    add_step(2, 1, 3, 2, 0, 1);
+    add_step(1, 0, 0, 0, 1, 1);
+    add_step(1, 0, 0, 0, 1, 1);
+
+    // Full queue with grants held off, one more write parked and its beat sent early
+    add_step(4, 1, 4, 0, 1, 0);
+    repeat (DEPTH - 1) add_step(1, 1, 4, 0, 1, 0);
+    add_step(2, 1, 4, 0, 0, 0);
+    add_step(2, 0, 0, 0, 1, 0);
+    add_step(3, 0, 0, 0, 0, 1);
+
+    // A write with its beat reaches a full queue in the cycle its head issues
+    add_step(20, 1, 5, 0, 1, 0);
+    repeat (DEPTH - 1) add_step(1, 1, 5, 0, 1, 0);
+    add_step(2, 1, 5, 0, 1, 1);
+  endfunction
+
+  task automatic drive_script();
+    if (a_taken) avalid = 1'b0;
+    if (w_taken) wvalid = 1'b0;
+    step_wait++;
+    if (step_index < steps.size()) begin
+      step_t step;
+      step = steps[step_index];
+      if (step_wait >= step.gap && !(step.aw && avalid) && !(step.w && wvalid)) begin
+        if (step.aw) begin
+          new_request();
+          afields.len  = LEN_W'(step.len);
+          afields.user = PART_W'(step.part);
+        end
+        if (step.w) new_beat();
+        grants_on = step.grants;
+        step_index++;
+        step_wait = 0;
+      end
     end
-    if (wvalid && !w_taken) begin
-      // held beat stays
-    end else if (chance(p_wvalid)) begin
-      wvalid = 1'b1;
-      for (int k = 0; k < DATA_W / 32; k++) wdata[32*k+:32] = rnd();
-      for (int k = 0; k < STRB_W / 32; k++) wstrb[32*k+:32] = rnd();
+  endtask
+
+  task automatic drive();
+    if (script) begin
+      drive_script();
     end else begin
-      wvalid = 1'b0;
+      if (avalid && !a_taken) begin
+        // held request stays
+      end else if (chance(p_valid)) begin
+        new_request();
+      end else begin
+        avalid = 1'b0;
+      end
+      if (wvalid && !w_taken) begin
+        // held beat stays
+      end else if (chance(p_wvalid)) begin
+        new_beat();
+      end else begin
+        wvalid = 1'b0;
+      end
     end
     for (int h = 0; h < HASHES; h++) hash_blocked[h] = chance(p_block);
     slot_busy   = chance(p_busy);
@@ -241,8 +337,15 @@ module tb_mbr_queues
   task automatic check_outputs(input int cycle);
     model_eligible();
     if (aready !== !parked) error($sformatf("cycle %0d: address ready %b", cycle, aready));
-    if (WRITE && wready !== (order.size() != 0)) begin
-      error($sformatf("cycle %0d: WREADY %b, %0d writes wait", cycle, wready, order.size()));
+    if (WRITE && wready !== ((order.size() != 0 || !early_valid) && !deferred)) begin
+      error($sformatf(
+            "cycle %0d: WREADY %b, %0d writes wait, early beat %b, late beat %b",
+            cycle,
+            wready,
+            order.size(),
+            early_valid,
+            deferred
+            ));
     end
     if (credit !== expect_credit) begin
       error($sformatf("cycle %0d: credit %h, expected %h", cycle, credit, expect_credit));
@@ -263,7 +366,7 @@ module tb_mbr_queues
     int pick;
     grant = '0;
     count = $countones(expect_eligible);
-    if (count != 0 && chance(p_grant)) begin
+    if (count != 0 && grants_on && chance(p_grant)) begin
       pick = range(0, count - 1);
       for (int p = 0; p < PARTS; p++) begin
         if (expect_eligible[p]) begin
@@ -296,10 +399,17 @@ module tb_mbr_queues
     end
   endtask
 
-  // Model step at the clock edge
+  // Model step at the clock edge. A W beat goes to the oldest write still waiting for beats,
+  // else to the write entering its queue in this cycle, else into the early register, whose beat
+  // goes to the next write to enter. A single write that enters a full queue in the cycle its
+  // head issues has its beat written one cycle late, and WREADY is low in that cycle.
   task automatic update();
     bit handshake;
     bit have_new;
+    bit enter;
+    bit was_full;
+    bit beat_for_new;
+    write_beat_t beat;
     int r;
     int p;
 
@@ -308,25 +418,10 @@ module tb_mbr_queues
     w_taken = wvalid && wready;
     expect_credit = grant;
     expect_wbeat_valid = 1'b0;
-    for (int g = 0; g < PARTS; g++) begin
-      if (grant[g]) begin
-        r = queue[g].pop_front();
-        stat_granted++;
-        if (WRITE && records[r].fields.len == '0) begin
-          expect_wbeat_valid = 1'b1;
-          expect_wbeat = records[r].beat;
-        end
-      end
-    end
+    deferred = 1'b0;
+    if (WRITE && wvalid && !wready && early_valid) stat_early_waits++;
 
-    if (WRITE && wvalid && wready) begin
-      r = order[0];
-      records[r].beats_taken++;
-      stat_beats++;
-      if (records[r].fields.len == '0) records[r].beat = '{strb: wstrb, data: wdata};
-      if (records[r].beats_taken == records[r].beats_needed) r = order.pop_front();
-    end
-
+    // New request, parked or presented
     have_new = 1'b0;
     if (parked) begin
       r = parked_record;
@@ -343,12 +438,68 @@ module tb_mbr_queues
       };
       have_new = 1'b1;
     end
+    enter = 1'b0;
+    was_full = 1'b0;
     if (have_new) begin
       p = part_of(r);
-      if (queue[p].size() < DEPTH) begin
+      was_full = queue[p].size() == DEPTH;
+      enter = queue[p].size() - int'(grant[p]) < DEPTH;
+    end
+
+    // Grants
+    for (int g = 0; g < PARTS; g++) begin
+      if (grant[g]) begin
+        int issued;
+        issued = queue[g].pop_front();
+        stat_granted++;
+        if (WRITE && records[issued].fields.len == '0) begin
+          expect_wbeat_valid = 1'b1;
+          expect_wbeat = records[issued].beat;
+        end
+      end
+    end
+
+    // W beat
+    beat_for_new = 1'b0;
+    if (WRITE && w_taken) begin
+      stat_beats++;
+      beat = '{strb: wstrb, data: wdata};
+      if (order.size() != 0) begin
+        int owner;
+        owner = order[0];
+        records[owner].beats_taken++;
+        if (records[owner].fields.len == '0) records[owner].beat = beat;
+        if (records[owner].beats_taken == records[owner].beats_needed) owner = order.pop_front();
+      end else if (enter) begin
+        beat_for_new = 1'b1;
+        stat_with_aw++;
+      end else begin
+        early_valid = 1'b1;
+        early_beat  = beat;
+        stat_early++;
+      end
+    end else if (WRITE && early_valid && enter) begin
+      beat_for_new = 1'b1;
+      beat = early_beat;
+      early_valid = 1'b0;
+      if (parked) stat_early_parked++;
+      if (records[r].fields.len != '0) stat_early_burst++;
+    end
+
+    // New request enters its queue or parks
+    if (have_new) begin
+      if (enter) begin
         records[r].seq = next_seq++;
         queue[p].push_back(r);
-        if (WRITE) order.push_back(r);
+        if (WRITE && beat_for_new) begin
+          records[r].beats_taken = 1;
+          if (records[r].fields.len == '0) begin
+            records[r].beat = beat;
+            deferred = was_full;
+            if (was_full) stat_deferred++;
+          end
+        end
+        if (WRITE && records[r].beats_taken < records[r].beats_needed) order.push_back(r);
         parked = 1'b0;
         stat_accepted++;
         if (records[r].fields.len != '0) stat_bursts++;
@@ -373,7 +524,9 @@ module tb_mbr_queues
     void'($value$plusargs("ids_used=%d", ids_used));
     void'($value$plusargs("parts_used=%d", parts_used));
     void'($value$plusargs("len_max=%d", len_max));
+    void'($value$plusargs("script=%d", script));
     rng_state = seed * 64'h9E37_79B9_7F4A_7C15 + 64'h1234_5678;
+    if (script) build_script();
 
     avalid = 1'b0;
     aid = '0;
@@ -406,7 +559,21 @@ module tb_mbr_queues
 
     $display("accepted %0d, granted %0d, parked %0d, held by ID order %0d, bursts %0d, beats %0d",
              stat_accepted, stat_granted, stat_parked, stat_held_by_order, stat_bursts, stat_beats);
-    if (stat_granted == 0 || stat_held_by_order == 0) error("stimulus reached too little");
+    if (WRITE) begin
+      $display("beats with their AW %0d, early %0d, cycles a second one waited %0d", stat_with_aw,
+               stat_early, stat_early_waits);
+      $display("early beats of bursts %0d, of parked writes %0d, beats written late %0d",
+               stat_early_burst, stat_early_parked, stat_deferred);
+    end
+    if (script) begin
+      if (step_index != steps.size() || stat_granted != stat_accepted || stat_with_aw == 0 ||
+          stat_early == 0 || stat_early_waits == 0 || stat_early_burst == 0 ||
+          stat_early_parked == 0 || stat_deferred == 0) begin
+        error("directed steps did not all take effect");
+      end
+    end else begin
+      if (stat_granted == 0 || stat_held_by_order == 0) error("stimulus reached too little");
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED, %0d errors", errors);
     $finish;
