@@ -5,13 +5,14 @@ set -euo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 count=${1:-30}
+pattern=${2:-rtl/crl_*.sv}
 table=${MUTANT_TABLE:-$here/mutants.tsv}
 seed=${MUTANT_SEED:-corrie-llc}
 python=${PYTHON:-python3}
 
-# Every unit, without the package and the RAM wrappers and tiles
+# Every unit of the block, without its package and the RAM wrappers and tiles
 cd "$root"
-files=$(ls rtl/crl_*.sv | grep -v -e '^rtl/crl_pkg\.sv$' -e '^rtl/crl_ram_')
+files=$(ls $pattern | grep -v -e '_pkg\.sv$' -e '^rtl/crl_ram_')
 
 # The same seed gives the same byte stream, and so the same order, on every run
 seeded_bytes() {

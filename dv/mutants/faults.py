@@ -53,6 +53,15 @@ UNITS = {
     "crl_feedback": "feedback",
     "crl_predictor": "predictor",
     "crl_llc_slice": "slice",
+    "crl_mbr_read_queues": "mbr_queues",
+    "crl_mbr_write_queues": "mbr_queues",
+    "crl_mbr_budget": "mbr_budget",
+    "crl_mbr_arbiter": "mbr_budget",
+    "crl_mbr_regs": "mbr_budget",
+    "crl_mbr_downstream": "mbr_downstream",
+    "crl_mbr_slice": "mbr_downstream",
+    "crl_mbr_error_slot": "mbr_downstream",
+    "crl_mbr": "mbr",
 }
 
 UNIT_TESTS = {
@@ -67,6 +76,15 @@ UNIT_TESTS = {
     "wbb": "test_random.test_random_colliding_sets",
     "regs": "test_coverage_regs.test_register_map",
     "slice": "test_smoke.test_basic_traffic",
+    "mbr_queues": "mbr/unit/queues",
+    "mbr_budget": "mbr:test_mbr_random.test_random",
+    "mbr_downstream": "mbr:test_mbr_random.test_random",
+    "mbr": "mbr:test_mbr_random.test_random",
+}
+
+# Files whose unit testbench holds only part of their unit
+FILE_TESTS = {
+    "crl_mbr_budget": "mbr/unit/budget",
 }
 
 # Top-level lines that name one of these go to the test written for it. Unit testbenches
@@ -77,6 +95,9 @@ KEYWORD_TESTS = [
     (re.compile(r"prefetch"), "test_review.test_demand_hit_on_inflight_prefetch"),
     (re.compile(r"init|walk"), "test_smoke.test_init_walk_first_access"),
     (re.compile(r"stale|replay|forward|bypass|t4_|wake"), "test_random.test_random_colliding_sets"),
+]
+MBR_KEYWORD_TESTS = [
+    (re.compile(r"apb|paddr|pwdata|pstrb|prdata|pready|pslverr"), "mbr:test_mbr_smoke.test_register_map"),
 ]
 
 CONTROL = re.compile(r"valid|ready|state|enable|_en\b|_en_|count|cnt|grant|wait|done", re.IGNORECASE)
@@ -400,11 +421,13 @@ def unit_of(path):
     return UNITS.get(path.stem, path.stem.removeprefix("crl_"))
 
 
-def test_for(unit, text):
-    test = UNIT_TESTS.get(unit, "test_random.test_random_spread")
-    if test.startswith("unit/"):
+def test_for(unit, text, stem=""):
+    test = FILE_TESTS.get(stem) or UNIT_TESTS.get(unit, "test_random.test_random_spread")
+    if test.startswith(("unit/", "mbr/unit/")):
         return test
     code = split_comment(text)[0].lower()
+    if unit.startswith("mbr"):
+        return next((keyword_test for pattern, keyword_test in MBR_KEYWORD_TESTS if pattern.search(code)), test)
     if unit == "regs" and COUNTERS.search(code):
         return "test_serial.test_random_serial"
     for pattern, keyword_test in KEYWORD_TESTS:
@@ -461,7 +484,7 @@ def pick(count, table_path, header):
         per_unit[unit] = per_unit.get(unit, 0) + 1
         taken.add((name, text))
         rows.append([f"m{next_id:02d}", name, number, unit, kind, operator, text, choices[operator],
-                     test_for(unit, text)])
+                     test_for(unit, text, Path(name).stem)])
         next_id += 1
         if not any(class_quota.values()):
             break

@@ -23,16 +23,17 @@ UNIT_BENCHES = {
 }
 
 TIMED_OUT = 124
+VERILATOR = os.environ.get("VERILATOR", "verilator")
 MAX_WAIVERS = 2
 
 # A survivor listed as equivalent stands only while eqy proves its copy equal to the unchanged RTL
 EQUIVALENCE_CONFIG = """[gold]
-read_slang --ignore-assertions -DSYNTHESIS -F {gold}/crl_default.f --top {top}
+read_slang --ignore-assertions -DSYNTHESIS -F {gold}/{file_list} --top {top}
 prep -top {top}
 memory_map
 
 [gate]
-read_slang --ignore-assertions -DSYNTHESIS -F {gate}/crl_default.f --top {top}
+read_slang --ignore-assertions -DSYNTHESIS -F {gate}/{file_list} --top {top}
 prep -top {top}
 memory_map
 
@@ -143,13 +144,18 @@ def run(command, log_path, timeout, env=None):
 
 
 def top_level(test, rtl, work, timeout):
-    """One cocotb test of the top-level testbench on the default build."""
+    """One cocotb test of the slice's top-level testbench on the default build, or of the regulator's."""
+    block, _, test = test.rpartition(":")
     module, _, name = test.partition(".")
     build = work / "build"
-    results = build / "tb" / "default" / module / "results.xml"
+    if block == "mbr":
+        bench, setting, results = "dv/mbr", f"RTL_LIST={rtl}/mbr/crl_mbr.f", build / "tb" / "mbr"
+    else:
+        bench, setting, results = "dv", f"RTL_DIR={rtl}", build / "tb" / "default"
+    results = results / module / "results.xml"
     environment = dict(os.environ, COCOTB_TEST_FILTER=rf"\.{name}$")
     command = [
-        "make", "--no-print-directory", "-C", str(ROOT / "dv"), f"RTL_DIR={rtl}", f"BUILD={build}",
+        "make", "--no-print-directory", "-C", str(ROOT / bench), setting, f"BUILD={build}",
         f"RUN_TIMEOUT={timeout}", str(results),
     ]
     status = run(command, work / "run.log", timeout + 60, environment)
@@ -183,7 +189,8 @@ def top_level(test, rtl, work, timeout):
         text = message.splitlines()[0][:140]
         if re.search(r"SimFailure|ended prematurely", sim_log) or "ended prematurely" in message:
             return Outcome("killed", "assertion: " + (first_line(sim_log, r"[Aa]ssert|\$error|\$fatal") or text))
-        if "no progress for" in message or re.search(r"SimTimeoutError|timed out after", sim_log):
+        watchdog = re.search(r"no (progress|handshake) for", message)
+        if watchdog or re.search(r"SimTimeoutError|timed out after", sim_log):
             return Outcome("killed", "watchdog: " + text)
         # The APB driver raises APBSlvErr when PSLVERR differs from the response the test expects
         if re.search(r"CheckError|AssertionError|APBSlvErr", sim_log):
@@ -230,9 +237,47 @@ def unit_bench(test, rtl, work, timeout):
     return Outcome("undecided", first_line(output, r"[Ee]rror|ended without") or f"exit {status}")
 
 
+def mbr_unit_bench(test, rtl, work, timeout):
+    """The whole test target of a unit testbench of the regulator."""
+    bench = ROOT / "dv" / test
+    if not (bench / "Makefile").exists():
+        return Outcome("undecided", f"unknown testbench {test}")
+    log_path = work / "run.log"
+
+    # These benches have no build target of their own, so a lint of the copy finds the mutants
+    # that do not build
+    lint = [VERILATOR, "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", "crl_mbr",
+            "-F", str(rtl / "mbr" / "crl_mbr.f")]
+    status = run(lint, log_path, timeout)
+    if status == TIMED_OUT:
+        return Outcome("timed out", f"lint not done within {timeout} s")
+    if status != 0:
+        return Outcome("not built", first_line(log_path.read_text(errors="replace"), r"%Error") or f"exit {status}")
+
+    # The benches take the RTL, the tools and their build folder from ROOT, so the copy's run
+    # gets a root of its own beside the copied RTL
+    (work / "tools").symlink_to(ROOT / "tools")
+    mark = log_path.stat().st_size
+    status = run(["make", "--no-print-directory", "-C", str(bench), f"ROOT={work}", "test"], log_path, timeout)
+    output = log_path.read_text(errors="replace")[mark:]
+    if status == TIMED_OUT:
+        return Outcome("timed out", f"no end within {timeout} s")
+    if status == 0:
+        return Outcome("survived")
+
+    # A failed check or assertion prints an ERROR line, while a compile error or a bench that
+    # stops without one does not
+    cause = first_line(output, r"^\s*ERROR\b|TEST FAILED|^FAIL \S+ \(\d+ errors\)")
+    if cause:
+        return Outcome("killed", cause)
+    return Outcome("undecided", first_line(output, r"[Ee]rror|without") or f"exit {status}")
+
+
 def prove_equivalent(row, gold, gate, work, timeout):
     config = work / "equivalence.eqy"
-    config.write_text(EQUIVALENCE_CONFIG.format(gold=gold, gate=gate, top=Path(row["file"]).stem))
+    file_list = "mbr/crl_mbr.f" if row["file"].startswith("rtl/mbr/") else "crl_default.f"
+    config.write_text(EQUIVALENCE_CONFIG.format(gold=gold, gate=gate, file_list=file_list,
+                                                top=Path(row["file"]).stem))
     status = run(["eqy", "-f", str(config), "-d", str(work / "equivalence")], work / "eqy.log", timeout)
     log = (work / "eqy.log").read_text(errors="replace")
     if status == 0 and re.search(r"DONE \(PASS", log):
@@ -246,7 +291,9 @@ def prove_equivalent(row, gold, gate, work, timeout):
 def run_test(test, rtl, work, timeout):
     if test.startswith("unit/"):
         return unit_bench(test, rtl, work, timeout)
-    if re.fullmatch(r"test_\w+\.test_\w+", test):
+    if test.startswith("mbr/unit/"):
+        return mbr_unit_bench(test, rtl, work, timeout)
+    if re.fullmatch(r"(mbr:)?test_\w+\.test_\w+", test):
         return top_level(test, rtl, work, timeout)
     return Outcome("undecided", f"unknown test {test}")
 
