@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Merge the Verilator coverage of the top-level runs, apply the exclusions and check the goals."""
+"""Merge the Verilator coverage of one block's top-level runs, apply the exclusions and check the goals."""
 
 import argparse
 import fnmatch
@@ -182,6 +182,19 @@ def main():
     if not Path(args.known).exists():
         problems.append(f"no known failures list: {args.known}")
     known = read_known(args.known)
+    bins = merge_coverage(run / "coverage.yml" for run in runs)
+    project_rtl = list((Path(__file__).resolve().parents[2] / "rtl").rglob("*.sv"))
+    for exclusion in rtl_exclusions:
+        if not any(fnmatch.fnmatch(path.name, exclusion.file) for path in project_rtl):
+            problems.append(f"exclusion {exclusion} names no RTL file")
+
+    # The exclusions of one block are left to its own run. An RTL exclusion belongs to the block
+    # whose folder holds a file it names, and a bin exclusion to the block whose cover points
+    # share its first name.
+    measured = sorted(rtl.glob("*.sv"))
+    points = {point.split(".")[0] for point in bins}
+    rtl_exclusions = [e for e in rtl_exclusions if any(fnmatch.fnmatch(path.name, e.file) for path in measured)]
+    bin_exclusions = [e for e in bin_exclusions if e.point.split(".")[0] in points]
     for exclusion in bin_exclusions:
         for test in exclusion.tests:
             if test not in known:
@@ -223,7 +236,6 @@ def main():
             problems.append(f"exclusion {exclusion} matches no coverage point")
 
     # Test plan cover points
-    bins = merge_coverage(run / "coverage.yml" for run in runs)
     for run in runs:
         if not (run / "coverage.yml").exists():
             problems.append(f"no cover point data: {run / 'coverage.yml'}")
