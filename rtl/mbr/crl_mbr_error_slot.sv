@@ -63,16 +63,24 @@ module crl_mbr_error_slot
     end
   end
 
+  // Both next counts are ready before the late issue picks one, so that it does not enter
+  // the carry chain of a shared adder
+  logic [PENDING_W-1:0] pending_if_up  [HASHES];
+  logic [PENDING_W-1:0] pending_if_idle[HASHES];
+
+  always_comb begin
+    for (int h = 0; h < HASHES; h++) begin
+      pending_if_up[h]   = pending_down[h] ? pending_r[h] : pending_r[h] + 1'b1;
+      pending_if_idle[h] = pending_down[h] ? pending_r[h] - 1'b1 : pending_r[h];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int h = 0; h < HASHES; h++) pending_r[h] <= '0;
     end else begin
       for (int h = 0; h < HASHES; h++) begin
-        if (pending_up[h] && !pending_down[h]) begin
-          pending_r[h] <= pending_r[h] + 1'b1;
-        end else if (pending_down[h] && !pending_up[h]) begin
-          pending_r[h] <= pending_r[h] - 1'b1;
-        end
+        pending_r[h] <= pending_up[h] ? pending_if_up[h] : pending_if_idle[h];
       end
     end
   end

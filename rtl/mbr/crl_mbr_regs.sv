@@ -102,14 +102,14 @@ module crl_mbr_regs
 
   // Setup decode
   logic   [   BLOCK_W-1:0] block;
-  logic   [   BLOCK_W-1:0] part_block;
   logic   [    SLOT_W-1:0] slot;
   logic                    global_sel;
   logic                    part_sel;
-  logic   [PART_IDX_W-1:0] part;
   logic                    addr_valid;
   logic                    addr_writable;
   logic   [    WORD_W-1:0] read_value;
+  logic   [    WORD_W-1:0] part_value        [PARTS];
+  logic   [     PARTS-1:0] part_hit;
   logic                    setup;
 
   // Access phase copies of the setup cycle
@@ -158,10 +158,8 @@ module crl_mbr_regs
   // Address decode
   assign block = i_apb_paddr[APB_ADDR_W-1:BLOCK_W];
   assign slot = i_apb_paddr[BLOCK_W-1:2];
-  assign part_block = block - BLOCK_FIRST_PART;
-  assign part = part_block[PART_IDX_W-1:0];
   assign global_sel = block == BLOCK_GLOBAL;
-  assign part_sel = block >= BLOCK_FIRST_PART && part_block < BLOCK_W'(PARTS);
+  assign part_sel = part_hit != '0;
 
   always_comb begin
     addr_valid = 1'b0;
@@ -197,17 +195,28 @@ module crl_mbr_regs
         default: begin
         end
       endcase
-    end else if (part_sel) begin
-      unique case (slot)
-        PART_MIN_RATE: read_value[RATE_W-1:0] = min_rate_r[part];
-        PART_MAX_RATE: read_value[RATE_W-1:0] = max_rate_r[part];
-        PART_BURST: read_value[BURST_W-1:0] = burst_r[part];
-        PART_LIMIT: read_value[0] = hard_limit_r[part];
-        PART_READ_BEATS: read_value = i_rd_beats[part];
-        PART_WRITE_BEATS: read_value = i_wr_beats[part];
-        PART_THROTTLED: read_value = i_throttled[part];
-        PART_MIN_LEVEL: read_value = level_word(i_min_level[part]);
-        PART_MAX_LEVEL: read_value = level_word(i_max_level[part]);
+    end else begin
+      for (int p = 0; p < PARTS; p++) read_value |= part_value[p] & {WORD_W{part_hit[p]}};
+    end
+  end
+
+  // Partition words. Every partition's word is selected by the slot side by side, and a
+  // one-hot block match picks one at the end, so that the subtraction of the block base
+  // stays out of the path from the address to the read data.
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      part_hit[p]   = block == BLOCK_FIRST_PART + BLOCK_W'(p);
+      part_value[p] = '0;
+      case (slot)
+        PART_MIN_RATE: part_value[p][RATE_W-1:0] = min_rate_r[p];
+        PART_MAX_RATE: part_value[p][RATE_W-1:0] = max_rate_r[p];
+        PART_BURST: part_value[p][BURST_W-1:0] = burst_r[p];
+        PART_LIMIT: part_value[p][0] = hard_limit_r[p];
+        PART_READ_BEATS: part_value[p] = i_rd_beats[p];
+        PART_WRITE_BEATS: part_value[p] = i_wr_beats[p];
+        PART_THROTTLED: part_value[p] = i_throttled[p];
+        PART_MIN_LEVEL: part_value[p] = level_word(i_min_level[p]);
+        PART_MAX_LEVEL: part_value[p] = level_word(i_max_level[p]);
         default: begin
         end
       endcase
