@@ -2,13 +2,18 @@
 
 # The SDC times the ports against the ideal clock, while the registers behind them see several
 # hundred ps of tree latency, so every input path looked like a hold miss of about that latency
-# and was padded with chains of buffers. The neighbours of the slice hang on the same tile clock
+# and was padded with chains of buffers. The neighbours of a block hang on the same tile clock
 # tree, and we budget their flops to be clocked no earlier than the earliest flop clock pin of the
-# slice. So once the tree is built, every port delay of the SDC is set again relative to that
+# block. So once the tree is built, every port delay of the SDC is set again relative to that
 # pin, at each corner. The flow's own repair of this step is skipped (SKIP_CTS_REPAIR_TIMING)
 # and runs here instead, after the change.
 
-set ::crl_sdc_file [file join [file dirname [info script]] crl_llc_slice.sdc]
+# The block's own SDC, as the flow keeps it among its synthesis results. SDC_FILE itself is
+# only passed to the synthesis step.
+set ::crl_sdc_file [file join $::env(RESULTS_DIR) 1_2_yosys.sdc]
+if {![file exists $::crl_sdc_file]} {
+  error "no SDC at $::crl_sdc_file"
+}
 
 # The macros are clocked early on taps of their own, so only flops count
 proc crl_earliest_clock_pin {} {
