@@ -12,10 +12,15 @@ SLANG ?= slang
 LINT_WAIVERS := rtl/lint/verilator.vlt
 
 # Unit testbenches are those whose makefile has a test target
-UNIT_BENCHES := $(patsubst %/Makefile,%,$(shell grep -l '^test[[:space:]]*:' dv/unit/*/Makefile 2>/dev/null))
+UNIT_BENCHES := $(patsubst %/Makefile,%,$(shell grep -l '^test[[:space:]]*:' dv/unit/*/Makefile dv/mbr/unit/*/Makefile 2>/dev/null))
 
-LINT_TARGETS := $(BUILDS:%=lint-%)
-ELAB_TARGETS := $(BUILDS:%=elab-%)
+LINT_TARGETS := $(BUILDS:%=lint-%) lint-mbr
+ELAB_TARGETS := $(BUILDS:%=elab-%) elab-mbr
+
+# The memory-bandwidth regulator, a block of its own
+MBR_TOP := crl_mbr
+MBR_LIST := rtl/mbr/crl_mbr.f
+MBR_LINT_WAIVERS := rtl/mbr/lint/verilator.vlt
 
 .PHONY: ci lint elab test soak coverage model mutants mutants-ci synth synth-small clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
@@ -59,17 +64,24 @@ $(CI_RUNS): ci-%:
 
 lint: $(LINT_TARGETS)
 
-$(LINT_TARGETS): lint-%: rtl/crl_%.f $(LINT_WAIVERS)
+$(filter-out lint-mbr,$(LINT_TARGETS)): lint-%: rtl/crl_%.f $(LINT_WAIVERS)
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -F $<
 	$(SLANG) -Werror --top $(TOP) -F $<
 
 elab: $(ELAB_TARGETS)
 
-$(ELAB_TARGETS): elab-%: rtl/crl_%.f
+$(filter-out elab-mbr,$(ELAB_TARGETS)): elab-%: rtl/crl_%.f
 	$(SYNTH_LINT) --top $(TOP) -F $<
 
+lint-mbr: $(MBR_LIST) $(MBR_LINT_WAIVERS)
+	$(VERILATOR) --lint-only -Wall --top-module $(MBR_TOP) $(MBR_LINT_WAIVERS) -F $(MBR_LIST)
+	$(SLANG) -Werror --top $(MBR_TOP) -F $(MBR_LIST)
+
+elab-mbr: $(MBR_LIST)
+	$(SYNTH_LINT) --top $(MBR_TOP) -F $(MBR_LIST)
+
 # Every testbench runs even after a failure, and the target fails if any did
-TEST_BENCHES := dv dv/model $(UNIT_BENCHES)
+TEST_BENCHES := dv dv/model dv/mbr $(UNIT_BENCHES)
 TEST_RUNS := $(TEST_BENCHES:%=test-%)
 
 .PHONY: $(TEST_RUNS)
@@ -105,9 +117,26 @@ $(TEST_RUNS): test-%:
 isolation:
 	$(MAKE) -C dv isolation
 
-# Line and branch coverage of the top-level suite under Verilator, with the test plan's cover points
+# Line and branch coverage of each block's top-level suite under Verilator, with its test plan's
+# cover points. Both blocks are measured even when one fails.
+MBR_COVERAGE_BUILD := $(abspath $(BUILD_DIR)/mbr-coverage)
+
+.PHONY: coverage-slice coverage-mbr
+
 coverage:
+	$(MAKE) --no-print-directory -k coverage-slice coverage-mbr
+
+coverage-slice:
 	$(MAKE) -C dv coverage
+
+coverage-mbr:
+	@rm -rf $(MBR_COVERAGE_BUILD)/tb-verilator/mbr/test_*
+	@status=0; \
+	$(MAKE) --no-print-directory -C dv/mbr test-verilator BUILD=$(MBR_COVERAGE_BUILD) || status=1; \
+	$(PYTHON) dv/coverage/coverage.py --rtl rtl/mbr --exclusions dv/coverage/exclusions.txt \
+		--known dv/mbr/tests/known_failures.txt --out $(MBR_COVERAGE_BUILD)/report \
+		$(MBR_COVERAGE_BUILD)/tb-verilator/mbr/test_*/ || status=1; \
+	test $$status -eq 0
 
 # Synthesis at the slow corner with the RAM macros. The full slice is timed by make synth,
 # and the layout size by make synth-small.
@@ -123,7 +152,16 @@ synth:
 synth-small:
 	$(call SYNTH_RUN,$(SYN_DIR)/small,$(TOP),$(SYNTH_LISTS),SETS=256 MSHRS=16,$(SYNTH_UNITS),$(SYNTH_SDC),$(SYNTH_LIBS),$(ASAP7_DONT_USE),i_rst_n)
 
-# Layout of the synth-small netlist and its equivalence with the RTL (not run in CI)
+# The regulator is synthesized whole, with its beat RAM on macros
+MBR_SYN_DIR := $(SYN_DIR)/mbr
+MBR_SDC := syn/crl_mbr.sdc
+MBR_SYNTH_UNITS := u_read_queues u_write_queues u_read_arbiter u_write_arbiter u_budget u_downstream u_regs
+
+.PHONY: synth-mbr
+synth-mbr:
+	$(call SYNTH_RUN,$(MBR_SYN_DIR),$(MBR_TOP),$(MBR_LIST) rtl/crl_ram_macros.f,,$(MBR_SYNTH_UNITS),$(MBR_SDC),$(SYNTH_LIBS),$(ASAP7_DONT_USE),i_rst_n)
+
+# Layout of the synth-small and synth-mbr netlists and their equivalence with the RTL (not run in CI)
 include tools/pnr.mk
 
 # Gate-level runs from unknown values of the routed and the synthesized netlist (not run in CI)
@@ -134,8 +172,17 @@ gate:
 gate-synth:
 	$(MAKE) -C dv gate GATE_NETLIST=$(abspath $(SYN_DIR)/small/$(TOP).v) GATE_NAME=synth
 
+# The same for the regulator's routed and synthesized netlists
+.PHONY: gate-mbr gate-mbr-synth
+gate-mbr:
+	$(MAKE) -C dv/mbr gate GATE_NETLIST=$(MBR_PNR_RESULTS)/6_final.v GATE_NAME=routed
+
+gate-mbr-synth:
+	$(MAKE) -C dv/mbr gate GATE_NETLIST=$(abspath $(MBR_SYN_DIR)/$(MBR_TOP).v) GATE_NAME=synth
+
 model:
 	$(MAKE) -C dv/protocol all
+	$(MAKE) -C dv/mbr/protocol all
 
 # Formal proofs at small sizes, and the same properties in simulation. Both halves run
 # even when the first fails.

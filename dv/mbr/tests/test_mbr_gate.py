@@ -199,7 +199,7 @@ class Bench:
             self.b_out.pop(0)
 
         if self.apb_phase == "access" and self.integer("o_apb_pready"):
-            write, addr, _ = self.apb_queue.pop(0)
+            _, addr, _ = self.apb_queue.pop(0)
             self.apb_results.append((addr, self.integer("o_apb_prdata"), self.integer("o_apb_pslverr")))
             self.apb_phase = None
 
@@ -275,7 +275,7 @@ async def test_gate_reset_and_traffic(dut):
         if data != expected or slverr != 0:
             bench.error(f"register {addr:#05x} read {data} (PSLVERR {slverr}), expected {expected:#x}")
 
-    # Writes on six partitions, two with the same ID, and their responses
+    # Six writes on five partitions, two of them with one ID in partition 3, and their responses
     writes = []
     for index, part in enumerate((0, 3, 3, 7, 12, 15)):
         ident = 0x2A5 if part == 3 else 0x100 + index
