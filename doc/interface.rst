@@ -192,8 +192,10 @@ channels follow the AXI4 and APB4 handshake rules.
    * - o_m_aruser
      - out
      - 4
-     - Partition of the MSHR that owns the read. This is the requester's partition, or the
-       stash partition for a stash write and the join partition for a join build.
+     - Partition of the MSHR that owns the read. This is the partition of the request that
+       allocated the MSHR: its requester's partition, or the stash partition for a stash write
+       and the join partition for a join build. Requests that merge later, a demand merge that
+       promotes a prefetch among them, leave it unchanged.
    * - i_m_rvalid, o_m_rready
      - in, out
      - 1
@@ -226,8 +228,9 @@ channels follow the AXI4 and APB4 handshake rules.
      - out
      - 4
      - Partition of the write. A write-back of a victim or by maintenance carries the partition
-       that owned the line. A noalloc write and the write bytes of a failed fill carry the
-       requester's partition, chosen as for o_m_aruser.
+       that owned the line. A noalloc write carries its requester's partition, chosen as for
+       o_m_aruser. The write bytes of a failed fill carry the MSHR's partition, as its read did,
+       whichever merged request wrote them.
    * - o_m_wvalid, i_m_wready
      - out, in
      - 1

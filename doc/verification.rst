@@ -926,11 +926,42 @@ touched must then be gone from the cache (or kept, for a clean), and lines out o
        must rise in the same cycle, within three cycles of the walk's length.
 
 ``test_reset`` runs on the default, lean and small builds. Its walk length is SETS cycles, or 2,048
-cycles in the small build, whose predictor clears its counters eight a cycle.
+cycles in the small build, whose predictor clears its counters eight a cycle. ``test_smoke`` takes
+the same walk length from the build and runs whole on the small build too.
 
 The register accesses of these tests are driven on the APB pins directly, so that a setup phase
 falls on a chosen cycle. A WBB entry presented on a stalled AW channel already counts as sent, so
 the R-2 tests hold the channel with an earlier write-back and overtake the entry queued behind it.
+
+Downstream partition
+--------------------
+
+Every downstream AR and AW carries a partition in AxUSER (see the interface specification,
+Ports). The serial tests (``test_serial``) compare it with the reference model, which gives every
+memory read the partition of its MSHR and every write the owner of its line, or the partition of
+the writer for a noalloc write and the bytes of a failed fill. The partition of a request is the
+one it would allocate in, so a stash write carries STASH_PART and a join build the join partition.
+A merge keeps the partition of the
+request that allocated the MSHR, so a prefetch promoted by a demand read still reads memory with
+the prefetch's partition. ``test_promoted_prefetch_partition`` holds ARREADY low so that a write
+and a read of another partition merge before the prefetch's AR is sent, and then evicts the line.
+``test_partition_of_each_memory_request`` goes through the other rules from partitions other than
+zero: a failed fill with write bytes, a stash miss, noalloc reads and writes, a stash write that
+cannot allocate, join builds and the flush of the join partition, and the write-backs of all
+their lines.
+
+Under concurrent traffic (``test_random`` and the soak) the model cannot say which request missed,
+so ``dv/tests/crl_part_check.py`` works it out from the port traffic. The request that allocated
+the MSHR of an AR entered the table before the AR, after the one that allocated the line's
+previous AR, and after every demand read of the line that was answered before the fill, since that
+read would otherwise have merged and waited for the fill. A write of a whole line carries the
+partition of the line's last AR, or of a full-line write that entered after it but no later than
+the last write whose bytes the line still holds. A partial write is known by its bytes, which must
+be those of a write to the line, and after a failed fill it may carry the partition of that fill's
+MSHR instead. The partition of each of these requests comes from its AxUSER, STASH_PART and
+JOIN_CTRL as they were while it was in the slice. Where requests of several partitions meet on one
+line more than one partition can remain, and any of them is accepted. Prefetches and posted writes
+are the usual cause, because their responses do not show when they reached the tag pipeline.
 
 Random soak
 -----------
@@ -989,6 +1020,14 @@ value it returned. A read may get SLVERR only if a fill of its line failed after
    * - Downstream order
      - A line never has two downstream transactions in flight, and ARID and AWID stay in range and
        are never reused while in flight
+   * - Write order at memory
+     - The writes of one line reach memory in the order of the versions they carry, where version k
+       is the line after the k-th write to it in table order. A full-line write carries the versions
+       whose value it holds and a partial one the writes whose bytes it holds, and each must carry
+       a newer version than the write of the line before it
+   * - Downstream partition
+     - Every AR and AW carries a partition that one of the requests that may have caused it gives
+       (see Downstream partition)
    * - MSHR retirement
      - The first R beat of a read that merged into an MSHR comes within 256 cycles with RREADY
        high of its fill beat and of the R beat of the read ahead of it on its ID. A read counts as

@@ -36,8 +36,8 @@ SUITE := test_smoke test_serial test_errors test_reset test_review test_random t
 COVERAGE_TESTS := test_coverage_regs test_coverage_corners
 default_MODULES := $(SUITE) $(COVERAGE_TESTS)
 lean_MODULES := $(SUITE) $(COVERAGE_TESTS)
-small_MODULES := test_random test_review test_serial test_reset test_partitions test_protocol test_maint test_walk \
-	test_ready
+small_MODULES := test_smoke test_random test_review test_serial test_reset test_partitions test_protocol test_maint \
+	test_walk test_ready
 
 # Long modules run in parts, so that no single run holds up the suite. Part K of N runs every
 # Nth test of the file from the Kth, and the last part runs every test that no other part

@@ -79,6 +79,10 @@ class MaintenanceOutcome:
     mem_writes: list = field(default_factory=list)
     cleaned: list = field(default_factory=list)
     invalidated: list = field(default_factory=list)
+    write_parts: list = field(default_factory=list)
+    # A walk reads no memory, but it reports like a request's outcome
+    mem_reads: list = field(default_factory=list)
+    read_parts: list = field(default_factory=list)
 
 
 class Maintenance:
@@ -160,7 +164,7 @@ class Maintenance:
                     raise RuntimeError(f"line {entry.line:#x} waits for a held fill, release it before the command")
                 if command.writes_back and entry.dirty:
                     model.count[entry.owner]["writebacks"] += 1
-                    model._write_memory(entry.line, model.image(entry.line), FULL_LINE, outcome)
+                    model._write_memory(entry.line, model.image(entry.line), FULL_LINE, outcome, entry.owner)
                     entry.dirty = False
                     outcome.cleaned.append(entry.line)
                 if command.invalidates:

@@ -123,6 +123,24 @@ def masked(data, strb):
     return merge(ZERO_LINE, data, strb)
 
 
+def allocation_part(user, write, stash_part, join_part, join_active):
+    """The partition that will own a line allocated by a request, and that holds its MSHR."""
+    if user.join_build and join_active:
+        return join_part
+    if write and user.stash:
+        return stash_part
+    return user.part
+
+
+def requester_part(user, write, stash_part, join_part, join_active):
+    """The partition a noalloc write or the write bytes of a failed fill carry downstream.
+
+    We take it to be the partition the write would have allocated in, as for a miss, so a stash
+    or join write that cannot allocate still carries the stash or join partition.
+    """
+    return allocation_part(user, write, stash_part, join_part, join_active)
+
+
 def predictor_index(part, signature):
     fold = (signature & 0x3FF) ^ ((signature >> PREDICTOR_FOLD_BITS) & 0xF)
     return (part & 0xF) << PREDICTOR_FOLD_BITS | fold
@@ -149,6 +167,9 @@ class Outcome:
     resp: str = "OKAY"
     way: int = None
     victim: int = None
+    # Partition carried downstream (AxUSER) by each of mem_reads and mem_writes
+    read_parts: list = field(default_factory=list)
+    write_parts: list = field(default_factory=list)
 
 
 @dataclass
@@ -172,6 +193,7 @@ class Mshr:
     core: int
     prefetch: bool
     read_target: bool
+    part: int = 0
 
 
 @dataclass
@@ -362,9 +384,13 @@ class SliceModel:
         self.held.discard(line)
         self.in_flight.pop(line, None)
 
-    def _track_miss(self, line, set_index, way, request, read_target):
+    def _track_miss(self, line, set_index, way, request, read_target, part):
         if line in self.held:
-            self.in_flight[line] = Mshr(line, set_index, way, request.core, request.prefetch, read_target)
+            self.in_flight[line] = Mshr(line, set_index, way, request.core, request.prefetch, read_target, part)
+
+    def mshr_part(self, line_addr):
+        """Partition of the held MSHR of a line. A merge, even one that promotes a prefetch, keeps it."""
+        return self.in_flight[line_of(line_addr)].part
 
     def _merge(self, mshr, request, write):
         if mshr.read_target and write:
@@ -428,19 +454,19 @@ class SliceModel:
         error = self._take_fill_error(line)
 
         if not candidates:
-            self._track_miss(line, set_index, None, request, read_target=True)
+            self._track_miss(line, set_index, None, request, True, owner)
             if error:
-                return Outcome("noalloc", data=ZERO_LINE, mem_reads=[line], resp="SLVERR")
-            return Outcome("noalloc", data=self.image(line), mem_reads=[line])
+                return Outcome("noalloc", data=ZERO_LINE, mem_reads=[line], resp="SLVERR", read_parts=[owner])
+            return Outcome("noalloc", data=self.image(line), mem_reads=[line], read_parts=[owner])
 
-        outcome = Outcome("miss", mem_reads=[line])
+        outcome = Outcome("miss", mem_reads=[line], read_parts=[owner])
         way = self._allocate(set_index, candidates, line, owner, request, outcome)
         self.tags[set_index][way].prefetched = request.prefetch
         if request.prefetch:
             self.feedback_unit.count("fills", request.core)
             if outcome.victim is not None:
                 self.feedback_unit.record_eviction(request.core, outcome.victim)
-        self._track_miss(line, set_index, way, request, read_target=not request.prefetch)
+        self._track_miss(line, set_index, way, request, not request.prefetch, owner)
         if error:
             self._invalidate(set_index, way)
         if request.prefetch:
@@ -480,7 +506,7 @@ class SliceModel:
         if not candidates:
             self.apply_write(addr, data, strb, user)
             outcome = Outcome("noalloc")
-            self._write_memory(line, masked(data, strb), strb, outcome)
+            self._write_memory(line, masked(data, strb), strb, outcome, self._requester_part(request))
             return outcome
 
         full = strb == FULL_STRB
@@ -489,15 +515,15 @@ class SliceModel:
 
         if not full and self.feedback_unit.polluted(request.core, line):
             self.feedback_unit.count("pollution", request.core)
-        outcome = Outcome("miss", mem_reads=[] if full else [line])
+        outcome = Outcome("miss", mem_reads=[] if full else [line], read_parts=[] if full else [owner])
         way = self._allocate(set_index, candidates, line, owner, request, outcome)
         self.tags[set_index][way].dirty = True
         self.apply_write(addr, data, strb, user)
         if not full:
-            self._track_miss(line, set_index, way, request, read_target=False)
+            self._track_miss(line, set_index, way, request, False, owner)
         if not full and self._take_fill_error(line):
             self._invalidate(set_index, way)
-            self._write_memory(line, masked(data, strb), strb, outcome)
+            self._write_memory(line, masked(data, strb), strb, outcome, self._requester_part(request))
         return outcome
 
     def counters(self, part):
@@ -673,11 +699,14 @@ class SliceModel:
         return request.join_build and self._join_active()
 
     def _allocation_part(self, request, write):
-        if self._joins(request):
-            return self.join_part
-        if write and request.stash:
-            return self.stash_part
-        return request.part
+        return allocation_part(request, write, self.stash_part, self.join_part, self._join_active())
+
+    def _requester_part(self, request):
+        return requester_part(request, True, self.stash_part, self.join_part, self._join_active())
+
+    def register_state(self):
+        """STASH_PART, the join partition and whether join is active, for allocation_part()."""
+        return self.stash_part, self.join_part, self._join_active()
 
     def _candidates(self, set_index, owner, join_build):
         config = self.parts[owner]
@@ -735,7 +764,7 @@ class SliceModel:
             self.occupancy[entry.owner] -= 1
             if entry.dirty:
                 self.count[entry.owner]["writebacks"] += 1
-                self._write_memory(entry.line, self.image(entry.line), FULL_STRB, outcome)
+                self._write_memory(entry.line, self.image(entry.line), FULL_STRB, outcome, entry.owner)
 
         self.tags[set_index][way] = Way(valid=True, line=line, owner=owner, core=request.core,
                                         signature=request.signature, rrpv=rrpv)
@@ -760,8 +789,9 @@ class SliceModel:
             self.error_addr = line
         self.error_status |= bit
 
-    def _write_memory(self, line, data, strb, outcome):
+    def _write_memory(self, line, data, strb, outcome, part):
         outcome.mem_writes.append((line, data, strb))
+        outcome.write_parts.append(part)
         self.memory[line] = merge(self.memory.get(line, ZERO_LINE), data, strb)
 
     def _partition_register(self, offset):

@@ -25,12 +25,28 @@ def merge(old, data, mask):
 
 
 class Line:
+    """A line's possible values, and every value it took with the versions that give it.
+
+    Version k is the line after the k-th write to it in table order, and version 0 is the value
+    it started with. history maps each value to its versions, requests holds each write's data and
+    mask, and entered the cycle in which each version came to be.
+    """
+
     def __init__(self, value):
         self.values = {value}
-        self.history = {value}
+        self.history = {value: {0}}
         self.owners = set()
         self.writes = 0
         self.generation = 0
+        self.requests = [None]
+        self.entered = [0]
+
+    def record(self, aged):
+        for value, versions in aged.items():
+            self.history.setdefault(value, set()).update(versions)
+
+    def versions_of(self, value):
+        return set(self.history.get(value, ()))
 
 
 class Window:
@@ -110,19 +126,22 @@ class SoakImage:
         self.lines[line].owners.add(part)
 
     # Writes
-    def write(self, line, data, strb):
+    def write(self, line, data, strb, cycle=0):
         if not strb:
             return
         mask = strobe_mask(strb)
         state = self.lines[line]
         state.values = {merge(value, data, mask) for value in state.values}
-        state.history |= state.values
         state.writes += 1
+        version = state.writes
+        state.requests.append((data, mask))
+        state.entered.append(cycle)
+        state.record({value: {version} for value in state.values})
         window = self.window
         if window is None:
             return
         if window.loses_data:
-            window.writes.setdefault(line, []).append((data, mask))
+            window.writes.setdefault(line, []).append((data, mask, version))
         else:
             window.since_start.setdefault(line, set()).update(state.values)
 
@@ -138,7 +157,7 @@ class SoakImage:
         """
         suffixes = [(0, 0)]
         covered = written = 0
-        for data, mask in reversed(writes):
+        for data, mask, _ in reversed(writes):
             written |= data & mask & ~covered
             covered |= mask
             suffixes.append((covered, written))
@@ -149,20 +168,38 @@ class SoakImage:
         return found
 
     def _branch_history(self, window, line, writes):
-        """Every value the line passes through if the visit came before write k.
+        """Every value the line passes through if the visit came before write k, with its versions.
 
         After the visit the line is read again from memory and takes writes k, k+1 and so on one
-        at a time, so memory can see it after any of them, not only after the last.
+        at a time, so memory can see it after any of them, not only after the last. A value read
+        back from memory keeps the versions it was written with.
         """
-        found = set()
+        state = self.lines[line]
+        found = {}
         for base in self.memory_since(line, window.start):
-            found.add(base)
+            found.setdefault(base, set()).update(state.versions_of(base))
             for start in range(len(writes)):
                 value = base
-                for data, mask in writes[start:]:
+                for data, mask, version in writes[start:]:
                     value = merge(value, data, mask)
-                    found.add(value)
+                    found.setdefault(value, set()).add(version)
         return found
+
+    def memory_versions(self, line, value, strb, cycle):
+        """Versions of a line that a memory write of value with strb at cycle may carry.
+
+        A full-line write carries a whole value of the line. A partial one is a noalloc write or
+        the bytes of a failed fill, so it carries the versions of the writes whose bytes it holds.
+        Versions that came to be after the cycle are left out.
+        """
+        state = self.lines[line]
+        if strb == (1 << LINE_BYTES) - 1:
+            found = state.versions_of(value)
+        else:
+            outside = ~strobe_mask(strb)
+            found = {version for version, request in enumerate(state.requests)
+                     if request is not None and not request[1] & outside and not (value ^ request[0]) & request[1]}
+        return {version for version in found if state.entered[version] <= cycle}
 
     def allowed(self, token):
         line = token.line
@@ -209,7 +246,7 @@ class SoakImage:
                 writes = window.writes.get(line, [])
                 branch = self._branch(window, line, writes)
                 state.values = branch if window.surely_covers(state.owners) else state.values | branch
-                state.history |= state.values | self._branch_history(window, line, writes)
+                state.record(self._branch_history(window, line, writes))
                 state.generation += 1
             elif window.surely_covers(state.owners):
                 # Memory holds the value the line had at the visit or a later one.

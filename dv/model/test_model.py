@@ -689,3 +689,52 @@ def test_racing_flush_keeps_one_value():
     view.complete()
     assert view.memory_after(line(0)) == {b"\x02" * 64, b"\x05" * 64}
     assert view.memory_after(line(1)) == {b"\x02" * 64}
+
+
+# Partition carried downstream
+
+def test_miss_and_write_back_carry_owner(model):
+    miss = model.serial_write(line(0), bytes(64), 0xFF, make_user(part=3))
+    assert (miss.mem_reads, miss.read_parts) == ([line(0)], [3])
+    for index in range(1, 16):
+        model.serial_read(line(index), make_user(part=7))
+    evicting = model.serial_read(line(16), make_user(part=9))
+    assert evicting.read_parts == [9]
+    assert ([written for written, _, _ in evicting.mem_writes], evicting.write_parts) == ([line(0)], [3])
+
+
+def test_stash_and_noalloc_partitions(model):
+    model.write_reg(0x010, 6)
+    stash = model.serial_write(line(0), bytes(64), 0xF, make_user(part=2, stash=True))
+    assert stash.read_parts == [6]
+    model.write_reg(0x200 + 4 * 0x20, 0)
+    write = model.serial_write(line(1), bytes(64), 0xF0, make_user(part=4))
+    assert (write.kind, write.write_parts) == ("noalloc", [4])
+    read = model.serial_read(line(2), make_user(part=4))
+    assert (read.kind, read.read_parts) == ("noalloc", [4])
+
+
+def test_promoted_prefetch_keeps_its_partition(predicted):
+    predicted.hold_fill(line(0))
+    first = predicted.serial_read(line(0), make_user(part=5, prefetch=True))
+    merged = predicted.serial_read(line(0), make_user(part=1))
+    assert (first.read_parts, merged.read_parts) == ([5], [])
+    assert predicted.mshr_part(line(0)) == 5
+    predicted.release_fill(line(0))
+    assert predicted.line_state(line(0))["owner"] == 5
+
+
+def test_error_fill_write_goes_out_with_requester(model):
+    model.fill_error(line(0))
+    outcome = model.serial_write(line(0), bytes(range(64)), 0xF00, make_user(part=11))
+    assert (outcome.read_parts, outcome.write_parts) == ([11], [11])
+
+
+def test_join_line_written_back_by_join_partition():
+    joined = SliceModel(sets=SETS, mshrs=16, predictor=False, join=True, feedback=False)
+    joined.write_reg(0x200 + 5 * 0x20, 0x0001)
+    joined.write_reg(0x014, 5 << 4 | 1)
+    build = joined.serial_write(line(0), bytes(64), 0xF, make_user(part=2, join_build=True))
+    assert build.read_parts == [5]
+    outcome = start(joined, OP_FLUSH, SCOPE_PARTITION, part=5)
+    assert outcome.write_parts == [5]

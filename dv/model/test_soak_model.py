@@ -110,3 +110,46 @@ def test_invalidate_history_holds_values_between_writes():
     # The visit fell between the first two writes, and memory saw the line before the third.
     assert 0x11BB in image.state(LINE).history
     assert 0x11BB not in image.state(LINE).values
+
+
+FULL = (1 << 64) - 1
+
+
+def test_versions_number_writes_in_order():
+    memory = Memory()
+    image = image_with(memory, {LINE: 0x1111})
+    image.write(LINE, 0x22, 0x1, cycle=5)
+    image.write(LINE, 0x3300, 0x2, cycle=9)
+    assert image.memory_versions(LINE, 0x1111, FULL, 20) == {0}
+    assert image.memory_versions(LINE, 0x1122, FULL, 20) == {1}
+    assert image.memory_versions(LINE, 0x3322, FULL, 20) == {2}
+    # A version cannot reach memory before its write was accepted.
+    assert image.memory_versions(LINE, 0x3322, FULL, 8) == set()
+    # A noalloc write carries its own bytes.
+    assert image.memory_versions(LINE, 0x3300, 0x2, 20) == {2}
+    assert image.memory_versions(LINE, 0x4400, 0x2, 20) == set()
+
+
+def test_rewritten_value_keeps_both_versions():
+    memory = Memory()
+    image = image_with(memory, {LINE: 0x1111})
+    image.write(LINE, 0x22, 0x1)
+    image.write(LINE, 0x22, 0x1)
+    assert image.memory_versions(LINE, 0x1122, FULL, 1) == {1, 2}
+
+
+def test_invalidate_branch_takes_versions_of_its_writes():
+    memory = Memory()
+    image = image_with(memory, {LINE: 0x1111})
+    image.add_owner(LINE, 4)
+    image.write(LINE, 0x22, 0x1, cycle=10)
+    image.start(Command(OP_INVALIDATE, SCOPE_SLICE), 20)
+    image.write(LINE, 0xAA00, 0x2, cycle=21)
+    image.write(LINE, 0xBB0000, 0x4, cycle=22)
+    image.complete(lambda line: 0x1111)
+    # The visit came before write 2, so memory's 0x1111 took writes 2 and 3.
+    assert image.memory_versions(LINE, 0xBBAA11, FULL, 30) == {3}
+    assert image.memory_versions(LINE, 0xAA11, FULL, 30) == {2}
+    # Or just before write 3, and a line that lost its writes goes back to version 0.
+    assert image.memory_versions(LINE, 0xBB1111, FULL, 30) == {3}
+    assert image.memory_versions(LINE, 0x1111, FULL, 30) == {0}

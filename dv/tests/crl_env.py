@@ -275,6 +275,10 @@ class Memory:
         self.read_log = []
         self.fill_log = []
         self.write_log = []
+        # AxUSER partition of each entry of read_log and write_log, None without the signals
+        self.read_parts = []
+        self.write_parts = []
+        self.has_user = hasattr(bus.read.ar, "aruser") and hasattr(bus.write.aw, "awuser")
         self.read_error_lines = set()
         self.write_error_lines = set()
         self.write_errors = []
@@ -348,6 +352,10 @@ class Memory:
             self.reads_in_flight[ident] = line
             self.read_issue[ident] = cycle
             self.read_log.append((cycle, line, ident))
+            part = int(request.aruser) if self.has_user else None
+            self.read_parts.append(part)
+            if self.env.partitions is not None:
+                self.env.partitions.on_ar(cycle, line, ident, part)
             self.env.progress += 1
             error = line in self.read_error_lines
             self._start(self._respond(ident, line, self.data(line), error))
@@ -370,6 +378,8 @@ class Memory:
             self._fail(f"R beat accepted for RID {ident} with no read in flight")
             return
         self.fill_log.append((cycle, line, ident, cycle - self.read_issue.pop(ident)))
+        if self.env.partitions is not None:
+            self.env.partitions.on_fill(cycle, ident)
 
     async def _writes(self):
         while True:
@@ -394,6 +404,10 @@ class Memory:
             old = self.data(line)
             self.lines[line] = bytes(data[i] if strb >> i & 1 else old[i] for i in range(LINE_BYTES))
             self.write_log.append((cycle, line, data, strb))
+            part = int(address.awuser) if self.has_user else None
+            self.write_parts.append(part)
+            if self.env.partitions is not None:
+                self.env.partitions.on_aw(cycle, line, data, strb, part)
             self.writes_in_flight[ident] = line
             self.env.progress += 1
             self._start(self._write_response(ident, line))
@@ -434,6 +448,8 @@ class Scoreboard:
         request.accept_cycle = cycle
         self.accepted += 1
         self.read_count += 1
+        if self.env.partitions is not None:
+            self.env.partitions.enter(request)
         crl_cov.sample_read(request)
         if request.length:
             request.expect_resp = SLVERR
@@ -451,6 +467,8 @@ class Scoreboard:
         request.accept_cycle = cycle
         self.accepted += 1
         self.write_count += 1
+        if self.env.partitions is not None:
+            self.env.partitions.enter(request)
         crl_cov.sample_write(request)
         if request.length:
             request.expect_resp = SLVERR
@@ -521,6 +539,7 @@ class Env:
         self.reset_release_cycle = None
         self.watchdog_limit = 4000
         self.measurements = {}
+        self.partitions = None
         for name in ("cocotb.crl_tb_top", "cocotb.crl_tb_top.s_axi", "cocotb.crl_tb_top.m_axi"):
             logging.getLogger(name).setLevel(logging.WARNING)
         for name in list(logging.root.manager.loggerDict):
@@ -562,6 +581,18 @@ class Env:
         # Handshakes whose request has not been seen to enter the request table yet
         self.parked = {"ar": None, "aw": None}
 
+    def check_partitions(self):
+        """Check the AxUSER partition of every downstream AR and AW from now on."""
+        from crl_part_check import PartitionCheck
+
+        self.require_user()
+        self.partitions = PartitionCheck(self)
+
+    def require_user(self):
+        if not self.mem.has_user:
+            self.fail("m_axi_aruser or m_axi_awuser is missing from the top, so the partition of "
+                      "downstream requests cannot be checked")
+
     # Failure reporting
     def fail(self, message):
         text = f"cycle {self.cycle}: {message}"
@@ -598,6 +629,8 @@ class Env:
         self.parked = {"ar": None, "aw": None}
         if self.model is not None:
             self.model.reset(memory=dict(self.mem.lines))
+        if self.partitions is not None:
+            self.partitions.clear()
         self.init_done_cycle = None
         await ClockCycles(self.clock, cycles - 2)
         if before_release is not None:
@@ -651,6 +684,8 @@ class Env:
         while True:
             await edge
             self.cycle += 1
+            if self.partitions is not None:
+                self.partitions.sample(self.cycle)
             if self.reset_signal.value != 1:
                 continue
             ar_ready = h["s_axi_arready"].value == 1
@@ -792,6 +827,13 @@ class Env:
 
     def finish(self):
         crl_cov.export(self.build.results_dir)
+        if self.partitions is not None and not self.errors:
+            self.partitions.check()
+            log = logging.getLogger("cocotb.partitions")
+            log.setLevel(logging.INFO)
+            log.info("partition checked on %d memory reads and %d memory writes, %d of them with more than one "
+                     "partition allowed", self.partitions.checked_reads, self.partitions.checked_writes,
+                     self.partitions.ambiguous)
         if self.errors:
             raise CheckError("; ".join(self.errors))
 

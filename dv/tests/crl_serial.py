@@ -60,6 +60,8 @@ async def serial_op(env, kind, addr, data=None, strb=FULL_STRB, user=0, ident=0,
             f"{[(hex(line), hex(s)) for line, _, s in expected_writes]}, "
             f"seen {[(hex(line), hex(s)) for _, line, _, s in seen_writes]}"
         )
+    if env.partitions is not None:
+        check_parts(env, f"{stimulus} ({outcome.kind})", outcome, reads_before, writes_before)
     for (_, line, data_seen, strb_seen), (_, data_expected, _) in zip(seen_writes, expected_writes):
         masked_seen = bytes(b if strb_seen >> i & 1 else 0 for i, b in enumerate(data_seen))
         masked_expected = bytes(b if strb_seen >> i & 1 else 0 for i, b in enumerate(data_expected))
@@ -69,6 +71,22 @@ async def serial_op(env, kind, addr, data=None, strb=FULL_STRB, user=0, ident=0,
                 f"{first_difference(masked_expected, masked_seen)}"
             )
     return outcome, request
+
+
+def check_parts(env, what, outcome, reads_before, writes_before):
+    """Partition of each memory read and write, matched to the model's by line."""
+    mem = env.mem
+    reads = list(zip(mem.read_log[reads_before:], mem.read_parts[reads_before:]))
+    writes = list(zip(mem.write_log[writes_before:], mem.write_parts[writes_before:]))
+    if len(reads) != len(outcome.mem_reads) or len(writes) != len(outcome.mem_writes):
+        env.fail(f"{what}: {len(reads)} memory reads and {len(writes)} writes, model says "
+                 f"{len(outcome.mem_reads)} and {len(outcome.mem_writes)}")
+    seen = [(line, part) for (_, line, _), part in reads] + [(line, part) for (_, line, _, _), part in writes]
+    expected = list(zip(outcome.mem_reads, outcome.read_parts)) + [
+        (line, part) for (line, _, _), part in zip(outcome.mem_writes, outcome.write_parts)]
+    for (line, want), (_, got) in zip(sorted(expected), sorted(seen)):
+        if want != got:
+            env.fail(f"{what}: memory request of {line:#x} carries partition {got}, model says {want}")
 
 
 async def check_counters(env, parts):

@@ -63,6 +63,7 @@ async def read_back(env, lines):
 
 async def run_seed(dut, seed, sets, tags_per_set, backpressure):
     env = Env(dut, latency=30)
+    env.check_partitions()
     rng = random.Random(env.build.seed * 1000 + seed)
     await env.start()
     env.up.set_backpressure(rng, backpressure)
@@ -162,6 +163,7 @@ async def hazard_run(dut, seed, join):
     # Bursts of back-to-back ops to one set, partitions at their limits, join builds when asked
     # for, and setting writes under traffic.
     env = Env(dut, latency=30)
+    env.check_partitions()
     rng = random.Random(env.build.seed * 1000 + seed)
     await env.start()
     build = env.build

@@ -11,7 +11,8 @@ REG_BUILD = 0x008
 REG_STATUS = 0x00C
 ID_VALUE = 0x4352_4C4C
 
-# The walk clears one set per cycle; allow the registered ready a few cycles on top.
+# The walk clears one set per cycle, or takes 2,048 cycles in a smaller build whose predictor clears
+# its counters eight a cycle. The registered ready may rise a few cycles later.
 WALK_SLACK = 3
 
 
@@ -20,7 +21,7 @@ async def test_init_walk_first_access(dut):
     env = Env(dut)
     await env.start(wait_init=False)
     release = env.reset_release_cycle
-    sets = env.build.sets
+    walk_length = env.build.init_walk
 
     line = env.build.line_of(5, 0x123)
     env.preload(line, random_line_data(env.rng))
@@ -33,7 +34,7 @@ async def test_init_walk_first_access(dut):
     first_ready = None
     while first_ready is None:
         await RisingEdge(dut.clk)
-        if env.cycle - release > sets + 200:
+        if env.cycle - release > walk_length + 200:
             env.fail("no ready after the init walk")
         for name in ("m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid"):
             if handles[name].value == 1:
@@ -42,9 +43,9 @@ async def test_init_walk_first_access(dut):
             first_ready = env.cycle
 
     walk = first_ready - release
-    dut._log.info("first ready %d cycles after reset (SETS=%d)", walk, sets)
-    if not sets <= walk <= sets + WALK_SLACK:
-        env.fail(f"first ready {walk} cycles after reset, expected {sets} to {sets + WALK_SLACK}")
+    dut._log.info("first ready %d cycles after reset (SETS=%d)", walk, env.build.sets)
+    if not walk_length <= walk <= walk_length + WALK_SLACK:
+        env.fail(f"first ready {walk} cycles after reset, expected {walk_length} to {walk_length + WALK_SLACK}")
 
     await env.wait_request(read)
     await env.wait_request(write)

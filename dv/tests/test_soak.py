@@ -216,7 +216,7 @@ class SoakScoreboard(Scoreboard):
             return
         self.soak.accepted(request, cycle)
         if request.strb:
-            self.soak.image.write(request.line, to_int(request.data), request.strb)
+            self.soak.image.write(request.line, to_int(request.data), request.strb, cycle)
 
     def on_r(self, beat, cycle):
         queue = self.reads.get(int(beat.rid))
@@ -302,6 +302,7 @@ class Soak:
         self.join = self.build.join
         self.image = SoakImage(self.mem.lines.since, self.build.set_of)
         env.sb = SoakScoreboard(env, self)
+        env.check_partitions()
         self.ready_cycles = [0]
         self.write_cycles = defaultdict(list)
         self.requests = []
@@ -320,6 +321,7 @@ class Soak:
         self.ceiling = {}
         self.lowered = {}
         self.join_last = None
+        self.ordered_writes = 0
         self.irq_enable = 0
         self.trace_file = None
         if os.environ.get("CRL_SOAK_TRACE"):
@@ -756,6 +758,29 @@ class Soak:
             if to_int(data) not in self.image.state(line).history:
                 self.env.fail(f"memory write of {line:#x} at {cycle} carries a value the line never held")
 
+    def check_write_order(self):
+        """Writes of one line reach memory in the order of the versions they carry.
+
+        Each write must carry a newer version than the one before it. Where a value stands for
+        more than one version, the oldest that still keeps the order is taken.
+        """
+        last = {}
+        for cycle, line, data, strb in self.mem.write_log:
+            if line not in self.image.lines:
+                continue
+            self.ordered_writes += 1
+            versions = self.image.memory_versions(line, to_int(data), strb, cycle)
+            if not versions:
+                self.env.fail(f"memory write of {line:#x} at {cycle} with strobes {strb:#018x} carries no version "
+                              f"of the line accepted by then")
+            before, before_cycle = last.get(line, (0, None))
+            newer = [version for version in versions if version > before]
+            if not newer:
+                where = f"at {before_cycle}" if before_cycle is not None else "before the run"
+                self.env.fail(f"memory write of {line:#x} at {cycle} carries version {max(versions)}, but version "
+                              f"{before} reached memory {where}")
+            last[line] = (min(newer), cycle)
+
     async def check_errors(self):
         env = self.env
         events = sorted(self.mem.error_events)
@@ -814,13 +839,14 @@ async def run(dut):
     await soak.read_back()
     await soak.final_flush()
     soak.check_write_backs()
+    soak.check_write_order()
     await soak.check_errors()
     if not env.sb.checked:
         env.fail("no read was checked")
     log.info("%d reads, %d writes, %d commands, %d occupancy polls, %d memory reads, %d write-backs, "
-             "worst wait after a fill %d ready cycles, %d reads checked", env.sb.read_count, env.sb.write_count,
-             len(soak.commands), soak.occupancy_polls, len(env.mem.read_log), len(env.mem.write_log),
-             env.sb.worst_retire, env.sb.checked)
+             "worst wait after a fill %d ready cycles, %d reads checked, %d memory writes ordered",
+             env.sb.read_count, env.sb.write_count, len(soak.commands), soak.occupancy_polls, len(env.mem.read_log),
+             len(env.mem.write_log), env.sb.worst_retire, env.sb.checked, soak.ordered_writes)
     env.record("soak worst R wait after fill (ready cycles)", env.sb.worst_retire, RETIRE_BOUND,
                env.sb.worst_retire <= RETIRE_BOUND)
     if soak.trace_file is not None:
