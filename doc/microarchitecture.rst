@@ -209,8 +209,10 @@ cannot change the bytes that were returned.
 
 T3's command reaches the WBB late in the cycle, so the WBB prepares what it can without it. The
 next state of every entry is worked out for each way the command can act on it, and the command
-only selects among the results. The free mask, which starts the paths into T3, is registered from
-the next states. The line and partition of every free entry are written in every cycle whether it
+only selects among the results. The free entry that T3 may take comes from registers: a cycle
+ahead, the WBB finds the lowest free entry that is not held, once with the current free entry and
+once without it, and T3's command only picks between them and the entries that a write response,
+a cancel or the walk's release frees in the same cycle. The walk's room is registered the same way. The line and partition of every free entry are written in every cycle whether it
 is taken or not, so the line of a free entry means nothing, and every reader looks only at entries
 that are not free. The hold of an entry for the maintenance walk is settled from registers and the
 write response, and an allocation in the same cycle only blocks it at the last gate.

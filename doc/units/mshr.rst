@@ -51,7 +51,7 @@ Partition p may allocate when it holds fewer entries than ``mshr_reserve[p]``, o
 Memory reads
 ~~~~~~~~~~~~
 
-Every allocation queues one memory read, no-allocate entries included. The read leaves on AR in the cycle after the allocation, unless older reads are still waiting, in which case the reads go out in allocation order. ARID is the entry index and ARADDR is the line address with six zero bits. The AR outputs come from a register that holds its value until ARREADY.
+Every allocation queues one memory read, no-allocate entries included. The read leaves on AR in the cycle after the allocation, unless older reads are still waiting, in which case the reads go out in allocation order. ARID is the entry index, ARADDR is the line address with six zero bits, and ARUSER is the entry's partition, which the queue carries beside the index. The AR outputs come from a register that holds its value until ARREADY.
 
 Fill beat and release
 ~~~~~~~~~~~~~~~~~~~~~
