@@ -1,4 +1,5 @@
-# Formal proofs of the MSHR file and the read tracker, and their properties in simulation
+# Formal proofs of the MSHR file, the read tracker and the bandwidth regulator, and their
+# properties in simulation
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 include $(ROOT)/tools/tools.mk
@@ -22,14 +23,21 @@ PROOFS := \
 	crl_mshr_file:delivery_high \
 	crl_read_tracker:order \
 	crl_read_tracker:bound \
-	crl_read_tracker:state
+	crl_read_tracker:state \
+	crl_mbr:order_read \
+	crl_mbr:order_write \
+	crl_mbr:once_read \
+	crl_mbr:once_write \
+	crl_mbr:budget
 
 # Simulation runs: bench, seed, cycles
 SIM_CASES := \
 	mshr_file:1:6000 \
 	mshr_file:2:6000 \
 	read_tracker:1:6000 \
-	read_tracker:2:6000
+	read_tracker:2:6000 \
+	mbr:1:5000 \
+	mbr:2:5000
 
 mshr_file_TOP := tb_crl_mshr_file_formal
 mshr_file_FILES := crl_pkg.sv crl_ram_1r1w.sv crl_mshr_quota.sv crl_mshr_ar_queue.sv \
@@ -38,6 +46,11 @@ mshr_file_BENCH := crl_mshr_file_formal.sv tb_crl_mshr_file_formal.sv
 read_tracker_TOP := tb_crl_read_tracker_formal
 read_tracker_FILES := crl_pkg.sv crl_read_tracker.sv
 read_tracker_BENCH := crl_read_tracker_formal.sv tb_crl_read_tracker_formal.sv
+mbr_TOP := tb_crl_mbr_formal
+mbr_FILES := mbr/crl_mbr_pkg.sv crl_ram_1r1w.sv mbr/crl_mbr_slice.sv mbr/crl_mbr_error_slot.sv \
+	mbr/crl_mbr_read_queues.sv mbr/crl_mbr_write_queues.sv mbr/crl_mbr_budget.sv \
+	mbr/crl_mbr_arbiter.sv mbr/crl_mbr_downstream.sv mbr/crl_mbr_regs.sv mbr/crl_mbr.sv
+mbr_BENCH := crl_mbr_formal.sv tb_crl_mbr_formal.sv
 
 PROOF_RESULTS := $(foreach p,$(PROOFS),$(BUILD_DIR)/$(subst :,_,$(p)).result)
 
@@ -66,7 +79,8 @@ proofs: $(PROOF_RESULTS)
 # RTL can be proved without touching the repository.
 $(BUILD_DIR)/%.result: FORCE
 	@name=$*; sby_name=$${name%%_*}; \
-	case $$name in crl_mshr_file_*) sby_name=crl_mshr_file;; crl_read_tracker_*) sby_name=crl_read_tracker;; esac; \
+	case $$name in crl_mshr_file_*) sby_name=crl_mshr_file;; crl_read_tracker_*) sby_name=crl_read_tracker;; \
+		crl_mbr_*) sby_name=crl_mbr;; esac; \
 	task=$${name#$${sby_name}_}; \
 	work=$(BUILD_DIR)/$$name; \
 	sed -e 's#^\.\./\.\./rtl/#$(RTL_DIR)/#' -e 's#^\(crl_[a-z_]*_formal\.sv\)$$#$(FORMAL_DIR)/\1#' \
@@ -98,6 +112,7 @@ sim:
 		case $$bench in \
 			mshr_file) top=$(mshr_file_TOP); rtl="$(mshr_file_FILES)"; tb="$(mshr_file_BENCH)";; \
 			read_tracker) top=$(read_tracker_TOP); rtl="$(read_tracker_FILES)"; tb="$(read_tracker_BENCH)";; \
+			mbr) top=$(mbr_TOP); rtl="$(mbr_FILES)"; tb="$(mbr_BENCH)";; \
 		esac; \
 		list=$(BUILD_DIR)/sim/$$bench.f; \
 		rm -f $$list; \
