@@ -21,7 +21,7 @@ SUMMARY := $(PYTHON) $(ROOT)/dv/tests/summary.py --known $(KNOWN)
 
 # One run per module, and one per seed of the random test (MODULE.SEED)
 RANDOM_SEEDS ?= 1 2 3 4
-MODULES := test_mbr_smoke test_mbr_reset test_mbr_perf
+MODULES := test_mbr_smoke test_mbr_reset test_mbr_perf test_mbr_review test_mbr_directed
 RUNS := $(MODULES) $(addprefix test_mbr_random.,$(RANDOM_SEEDS))
 SIM_RUNS := $(foreach r,$(RUNS),$(BUILD)/tb/mbr/$(r)/results.xml)
 VL_RUNS := $(foreach r,$(RUNS),$(BUILD)/tb-verilator/mbr/$(r)/results.xml)

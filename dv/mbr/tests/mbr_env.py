@@ -141,7 +141,9 @@ class Config:
 class Request:
     """One upstream request and what the testbench saw of it.
 
-    Cycles: accept (upstream handshake), beats_done (last W beat taken), grant (arbiter),
+    Cycles: accept (upstream handshake), queue (written into its queue, later than accept for
+    a request that parked), beats_done (last W beat taken), w_ready (first cycle in which a
+    write's beats allow it to be eligible), grant (arbiter),
     issue (first cycle at the head of the downstream port), downstream (controller handshake),
     response (last upstream response beat).
     """
@@ -173,6 +175,8 @@ class Request:
         self.beats_sent = 0
         self.accept_cycle = None
         self.beats_done_cycle = None
+        self.queue_cycle = None
+        self.w_ready_cycle = None
         self.grant_cycle = None
         self.issue_cycle = None
         self.downstream_cycle = None
@@ -239,7 +243,9 @@ class Upstream:
     go in creation order whatever the credits. gap is the chance that no new request is
     presented in a cycle, and r_stall/b_stall the chance that RREADY/BREADY are low. A write
     made with aw_delay N presents its W beats N cycles before its AW, and one made with
-    w_delay N presents them N cycles after its AW handshake.
+    w_delay N presents them N cycles after its AW handshake. With w_lead N the master picks
+    up to N writes beyond the one on AW and sends their beats as soon as it can, so W runs
+    ahead of AW.
     """
 
     def __init__(self, env, dut):
@@ -248,6 +254,7 @@ class Upstream:
         self.write_bus = AxiWriteBus.from_prefix(dut, "s_axi")
         self.credit_mode = True
         self.credit_delay = 2
+        self.w_lead = 0
         self.gap = 0.0
         self.r_stall = 0.0
         self.b_stall = 0.0
@@ -261,6 +268,7 @@ class Upstream:
         self.credit_returns = {channel: deque() for channel in CHANNELS}
         self.current = {"ar": None, "aw": None}
         self.aw_wait = 0
+        self.aw_picked = deque()
         self.w_order = deque()
         self.w_current = None
         self.valid = {"ar": 0, "aw": 0, "w": 0}
@@ -348,24 +356,30 @@ class Upstream:
 
         if aw_taken:
             self.current["aw"] = None
+            self.aw_picked.popleft()
+        if len(self.aw_picked) <= self.w_lead and not (self.gap and rng.random() < self.gap):
+            while len(self.aw_picked) <= self.w_lead:
+                request = self._select("aw", cycle)
+                if request is None:
+                    break
+                self.aw_picked.append(request)
+                self.w_order.append(request)
         if self.current["aw"] is not None and self.aw_wait:
             self.aw_wait -= 1
-        elif self.current["aw"] is None and not (self.gap and rng.random() < self.gap):
-            request = self._select("aw", cycle)
-            if request is not None:
-                self.current["aw"] = request
-                self.aw_wait = request.aw_delay
-                self.w_order.append(request)
-                aw.awid.value = request.ident
-                aw.awaddr.value = request.addr
-                aw.awlen.value = request.length
-                aw.awsize.value = request.size
-                aw.awburst.value = request.burst
-                aw.awlock.value = request.lock
-                aw.awcache.value = request.cache
-                aw.awprot.value = request.prot
-                aw.awqos.value = request.qos
-                aw.awuser.value = request.part
+        elif self.current["aw"] is None and self.aw_picked:
+            request = self.aw_picked[0]
+            self.current["aw"] = request
+            self.aw_wait = request.aw_delay
+            aw.awid.value = request.ident
+            aw.awaddr.value = request.addr
+            aw.awlen.value = request.length
+            aw.awsize.value = request.size
+            aw.awburst.value = request.burst
+            aw.awlock.value = request.lock
+            aw.awcache.value = request.cache
+            aw.awprot.value = request.prot
+            aw.awqos.value = request.qos
+            aw.awuser.value = request.part
         valid = int(self.current["aw"] is not None and self.aw_wait == 0)
         if valid != self.valid["aw"]:
             aw.awvalid.value = valid
@@ -380,7 +394,8 @@ class Upstream:
         if self.w_current is None and self.w_order and not (self.gap and rng.random() < self.gap):
             request = self.w_order[0]
             held = request.w_delay and (request.accept_cycle is None or cycle < request.accept_cycle + request.w_delay)
-            if not held and (request.aw_delay or request is not self.current["aw"] or self.valid["aw"]):
+            aw_waiting = request in self.aw_picked and not (request is self.current["aw"] and self.valid["aw"])
+            if not held and (not aw_waiting or request.aw_delay or self.w_lead):
                 self.w_current = request
                 w.wdata.value = request.data
                 w.wstrb.value = request.strb
@@ -625,6 +640,8 @@ class MbrEnv:
         self.queues = {channel: [deque() for _ in range(parts)] for channel in CHANNELS}
         self.held_by_id = {channel: defaultdict(deque) for channel in CHANNELS}
         self.w_waiting = deque()
+        self.w_early = None
+        self.w_hold_cycle = None
         self.issue_order = {"ar": deque(), "aw": deque(), "w": deque()}
         self.head_seen = {"ar": None, "aw": None, "w": None}
         self.outstanding = {channel: [0] * 16 for channel in CHANNELS}
@@ -871,17 +888,20 @@ class MbrEnv:
 
             self._check_ready("ar", s_arready, cycle)
             self._check_ready("aw", s_awready, cycle)
+            expected_wready = self._expected_wready(cycle)
+            if s_wready != expected_wready:
+                self.fail(f"WREADY {s_wready}, expected {expected_wready} ({self._describe_w()})")
             self._check_response_hold("r", s_rvalid, up.rready, up.read_bus.r.rid, cycle)
             self._check_response_hold("b", s_bvalid, up.bready, up.write_bus.b.bid, cycle)
 
-            # Upstream requests. A W beat goes to a write accepted before this cycle, so it is
-            # booked ahead of this cycle's AW.
-            if w_taken:
-                self._w_beat(cycle)
+            # Upstream requests. The write entering its queue is found before this cycle's AW
+            # is booked, from the queue as it was at the start of the cycle.
+            entering, late = self._write_entering(aw_taken, grant["aw"])
             if ar_taken:
                 self._accept(up.current["ar"], cycle)
             if aw_taken:
                 self._accept(up.current["aw"], cycle)
+            self._w_cycle(cycle, w_taken, entering, late)
 
             # Credits follow the grants of the previous cycle
             for channel in CHANNELS:
@@ -990,8 +1010,8 @@ class MbrEnv:
         self.queues[request.channel][request.part].append(request)
         self.held_by_id[request.channel][request.ident].append(request)
         self.responses[request.channel][request.ident].append(request)
-        if request.kind == "write":
-            self.w_waiting.append(request)
+        if len(self.queues[request.channel][request.part]) <= self.config.depth(request.channel):
+            request.queue_cycle = cycle
         if len(self.queues[request.channel][request.part]) > self.config.depth(request.channel):
             self.skid[request.channel] = Skid(request, cycle)
         if self.up.credit_mode and len(self.queues[request.channel][request.part]) > self.config.depth(request.channel):
@@ -1027,19 +1047,82 @@ class MbrEnv:
                 self.fail(f"upstream {channel.upper()} of ID {waiting:#x} withdrawn before its handshake")
         self.response_wait[channel] = value_of(ident_handle) if valid and not ready else None
 
-    def _w_beat(self, cycle):
-        if not self.w_waiting:
-            self.fail("W beat taken with no accepted write waiting for data")
-        owner = self.w_waiting[0]
-        if owner is not self.up.w_current:
-            self.fail(f"W beat of {self.up.w_current.describe()} taken for {owner.describe()}")
+    # Write data
+    def _expected_wready(self, cycle):
+        if self.w_hold_cycle == cycle:
+            return 0
+        return int(bool(self.w_waiting) or self.w_early is None)
+
+    def _describe_w(self):
+        waiting = self.w_waiting[0].describe() if self.w_waiting else "no write waiting"
+        early = "early beat held" if self.w_early is not None else "early register empty"
+        return f"{waiting}, {early}"
+
+    def _write_entering(self, aw_taken, aw_grant):
+        """The write written into its queue in this cycle, and whether it enters a full queue
+        in the issue cycle of that queue's head (its beat then reaches the RAM a cycle late).
+
+        A handshake into a full queue whose head issues in the same cycle may enter directly
+        or park for a cycle; the W port sees the same either way, so it is booked as direct.
+        """
+        if aw_taken:
+            request = self.up.current["aw"]
+            if len(self.queues["aw"][request.part]) < self.config.write_depth:
+                return request, False
+            if aw_grant >> request.part & 1:
+                return request, True
+            return None, False
         skid = self.skid["aw"]
-        if skid is not None and skid.request is owner and skid.freed is None:
-            self.fail(f"W beat taken for {owner.describe()} while it is parked")
-        owner.beats_taken += 1
-        if owner.beats_taken == owner.length + 1:
-            owner.beats_done_cycle = cycle
-            self.w_waiting.popleft()
+        if skid is not None and skid.freed is None and aw_grant >> skid.request.part & 1:
+            return skid.request, True
+        return None, False
+
+    def _w_cycle(self, cycle, w_taken, entering, late):
+        """Book this cycle's W beat and the write entering its queue.
+
+        A beat goes to the oldest write in its queue still waiting for beats, else to the write
+        entering its queue in this cycle, else it is held as the early beat of the next write to
+        enter. A write entering takes the early beat as its first.
+        """
+        beat = None
+        if w_taken:
+            sent_for = self.up.w_current
+            if self.w_waiting:
+                owner = self.w_waiting[0]
+                if owner is not sent_for:
+                    self.fail(f"W beat of {sent_for.describe()} taken for {owner.describe()}")
+                self._give_beat(owner, cycle, cycle, False)
+            elif entering is not None:
+                beat = (sent_for, cycle)
+            else:
+                self.w_early = (sent_for, cycle)
+                self.stats["early W beats"] += 1
+        if entering is None:
+            return
+        if entering.queue_cycle is None:
+            entering.queue_cycle = cycle
+        if self.w_early is not None:
+            beat = self.w_early
+            self.w_early = None
+        if beat is None:
+            self.w_waiting.append(entering)
+            return
+        sent_for, beat_cycle = beat
+        if sent_for is not entering:
+            self.fail(f"W beat of {sent_for.describe()} taken for {entering.describe()}")
+        self.w_waiting.append(entering)
+        late = late and not entering.is_burst
+        if late:
+            self.w_hold_cycle = cycle + 1
+            self.stats["W beats written late"] += 1
+        self._give_beat(entering, beat_cycle, cycle, late)
+
+    def _give_beat(self, request, beat_cycle, cycle, late):
+        request.beats_taken += 1
+        if request.beats_taken == request.length + 1:
+            request.beats_done_cycle = beat_cycle
+            request.w_ready_cycle = cycle + (2 if late else 1)
+            self.w_waiting.remove(request)
 
     # Registers
     def _apb_cycle(self, cycle, in_reset=False):
@@ -1112,6 +1195,8 @@ class MbrEnv:
             if skid is not None and skid.request.part == part and skid.freed is None:
                 skid.freed = cycle
                 skid.request.parked_until = cycle + 2
+                if skid.request.queue_cycle is None:
+                    skid.request.queue_cycle = cycle
             cls = model.class_of(part)
             if cls != CLASS_NONE:
                 cover_issue(channel, cls)
@@ -1173,8 +1258,8 @@ class MbrEnv:
                 head = queue[0]
                 if head.kind == "read" and head.accept_cycle >= cycle:
                     self.fail(f"{head.describe()} eligible in its acceptance cycle")
-                if head.kind == "write" and (head.beats_done_cycle is None or head.beats_done_cycle >= cycle):
-                    self.fail(f"{head.describe()} eligible before the cycle after its last W beat")
+                if head.kind == "write" and (head.w_ready_cycle is None or head.w_ready_cycle > cycle):
+                    self.fail(f"{head.describe()} eligible before its W beats allow it")
                 older = self.held_by_id[channel][head.ident]
                 if older and older[0] is not head:
                     self.fail(f"{head.describe()} eligible behind held {older[0].describe()} of the same ID")
@@ -1221,7 +1306,7 @@ class MbrEnv:
             head = queue[0]
             if head.accept_cycle >= cycle:
                 continue
-            if head.kind == "write" and (head.beats_done_cycle is None or head.beats_done_cycle >= cycle):
+            if head.kind == "write" and (head.w_ready_cycle is None or head.w_ready_cycle > cycle):
                 continue
             if skid is not None and skid.request is head and (skid.freed is None or cycle < skid.freed + 2):
                 continue

@@ -101,6 +101,7 @@ async def test_random(dut):
         env.ctrl.beat_rate = 0.94 if rng.random() < 0.25 else None
         env.ctrl.stall = rng.choice((0.0, 0.1, 0.3))
         env.up.r_stall = env.up.b_stall = rng.choice((0.0, 0.1, 0.5))
+        env.up.w_lead = rng.choice((0, 0, 1, 2))
         if rng.random() < 0.3:
             part = rng.randrange(parts)
             await env.reg_write(part_reg(part, rng.choice((READ_BEATS, WRITE_BEATS, THROTTLED))), 0)

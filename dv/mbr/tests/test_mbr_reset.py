@@ -89,7 +89,9 @@ async def test_first_cycle_after_reset(dut):
         if request.accept_cycle != release:
             env.fail(f"{request.describe()} accepted {request.accept_cycle - release} cycles after reset")
     write = requests[1]
-    env.record("W handshake after reset, cycles", write.beats_done_cycle - release, "1", write.beats_done_cycle == release + 1)
+    env.record("W handshake after reset, cycles", write.beats_done_cycle - release, "0", write.beats_done_cycle == release)
+    if write.beats_done_cycle != release:
+        env.fail(f"W beat sent with its AW taken {write.beats_done_cycle - release} cycles after reset")
 
     await apb_around_reset(env)
     await env.drain()
