@@ -34,7 +34,7 @@ prep -top crl_mbr_formal
 flatten
 # Classes are left free for the order and delivery proofs, and eligibility for the budget
 # proof. Both only widen what the arbiters may see.
-~budget: cutpoint crl_mbr_formal/u_dut.part_class crl_mbr_formal/u_dut.port_ok
+~budget: cutpoint crl_mbr_formal/u_dut.part_class crl_mbr_formal/u_dut.rd_port_ok crl_mbr_formal/u_dut.wr_port_ok
 budget: cutpoint crl_mbr_formal/u_dut.rd_eligible crl_mbr_formal/u_dut.wr_eligible
 memory_map
 opt -full

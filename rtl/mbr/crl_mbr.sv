@@ -159,6 +159,7 @@ module crl_mbr
   logic                      rd_slot_busy;
   logic                      ar_ready;
   logic         [ PARTS-1:0] rd_eligible;
+  logic         [ PARTS-1:0] rd_waiting;
   logic         [ PARTS-1:0] rd_grant;
   logic         [  ID_W-1:0] rd_issue_id;
   addr_fields_t              rd_issue_fields;
@@ -183,6 +184,7 @@ module crl_mbr
       .i_slot_busy   (rd_slot_busy),
       .i_issue_ready (ar_ready),
       .o_eligible    (rd_eligible),
+      .o_waiting     (rd_waiting),
       .i_grant       (rd_grant),
       .o_issue_id    (rd_issue_id),
       .o_issue_fields(rd_issue_fields),
@@ -198,6 +200,7 @@ module crl_mbr
   logic                      wr_slot_busy;
   logic                      aw_ready;
   logic         [ PARTS-1:0] wr_eligible;
+  logic         [ PARTS-1:0] wr_waiting;
   logic         [ PARTS-1:0] wr_grant;
   logic         [  ID_W-1:0] wr_issue_id;
   addr_fields_t              wr_issue_fields;
@@ -228,6 +231,7 @@ module crl_mbr
       .i_slot_busy   (wr_slot_busy),
       .i_issue_ready (aw_ready),
       .o_eligible    (wr_eligible),
+      .o_waiting     (wr_waiting),
       .i_grant       (wr_grant),
       .o_issue_id    (wr_issue_id),
       .o_issue_fields(wr_issue_fields),
@@ -242,7 +246,8 @@ module crl_mbr
 
   // Arbiters
   class_e [PARTS-1:0] part_class;
-  logic               port_ok;
+  logic               rd_port_ok;
+  logic               wr_port_ok;
 
   crl_mbr_arbiter #(
       .PARTS(PARTS)
@@ -251,7 +256,7 @@ module crl_mbr
       .i_rst_n   (i_rst_n),
       .i_eligible(rd_eligible),
       .i_class   (part_class),
-      .i_port_ok (port_ok),
+      .i_port_ok (rd_port_ok),
       .o_grant   (rd_grant)
   );
 
@@ -262,7 +267,7 @@ module crl_mbr
       .i_rst_n   (i_rst_n),
       .i_eligible(wr_eligible),
       .i_class   (part_class),
-      .i_port_ok (port_ok),
+      .i_port_ok (wr_port_ok),
       .o_grant   (wr_grant)
   );
 
@@ -299,7 +304,12 @@ module crl_mbr
       .i_rd_eligible    (rd_eligible),
       .i_wr_eligible    (wr_eligible),
       .o_class          (part_class),
-      .o_port_ok        (port_ok),
+      .i_rd_waiting     (rd_waiting),
+      .i_wr_waiting     (wr_waiting),
+      .i_rd_room        (ar_ready),
+      .i_wr_room        (aw_ready),
+      .o_rd_port_ok     (rd_port_ok),
+      .o_wr_port_ok     (wr_port_ok),
       .o_min_level      (min_level),
       .o_max_level      (max_level),
       .o_port_level     (port_level),

@@ -24,8 +24,13 @@ module crl_mbr_budget
     input  logic   [PARTS-1:0] i_wr_grant,
     input  logic   [PARTS-1:0] i_rd_eligible,
     input  logic   [PARTS-1:0] i_wr_eligible,
+    input  logic   [PARTS-1:0] i_rd_waiting,
+    input  logic   [PARTS-1:0] i_wr_waiting,
+    input  logic               i_rd_room,
+    input  logic               i_wr_room,
     output class_e [PARTS-1:0] o_class,
-    output logic               o_port_ok,
+    output logic               o_rd_port_ok,
+    output logic               o_wr_port_ok,
 
     // Levels
     output level_t [PARTS-1:0] o_min_level,
@@ -73,30 +78,36 @@ module crl_mbr_budget
   endfunction
 
   // Buckets
-  level_t [PARTS-1:0] min_level_r;
-  level_t [PARTS-1:0] max_level_r;
-  level_t port_level_r;
-  level_t [PARTS-1:0][CHARGES-1:0] min_candidates;
-  level_t [PARTS-1:0][CHARGES-1:0] max_candidates;
-  level_t [CHARGES-1:0] port_candidates;
-  level_t [PARTS-1:0] min_level_nxt;
-  level_t [PARTS-1:0] max_level_nxt;
-  level_t port_level_nxt;
-  level_t [PARTS-1:0] caps;
-  logic port_rd_charge;
-  logic port_wr_charge;
+  level_t [  PARTS-1:0]              min_level_r;
+  level_t [  PARTS-1:0]              max_level_r;
+  level_t                            port_level_r;
+  level_t [  PARTS-1:0][CHARGES-1:0] min_candidates;
+  level_t [  PARTS-1:0][CHARGES-1:0] max_candidates;
+  level_t [CHARGES-1:0]              port_candidates;
+  level_t [  PARTS-1:0]              min_level_nxt;
+  level_t [  PARTS-1:0]              max_level_nxt;
+  level_t                            port_level_nxt;
+  level_t [  PARTS-1:0]              caps;
+  logic                              port_rd_charge;
+  logic                              port_wr_charge;
 
   // Classes and counters
-  logic [PARTS-1:0] throttled;
-  count_t [PARTS-1:0] rd_beats_r;
-  count_t [PARTS-1:0] wr_beats_r;
-  count_t [PARTS-1:0] throttled_r;
-  logic [PARTS-1:0] rd_step_r;
-  logic [PARTS-1:0] wr_step_r;
-  logic [PARTS-1:0] throttled_step_r;
-  count_t [PARTS-1:0] rd_beats;
-  count_t [PARTS-1:0] wr_beats;
-  count_t [PARTS-1:0] throttled_count;
+  logic   [  PARTS-1:0]              throttled;
+
+  // Port bucket and cross-channel hold
+  logic                              port_level_ok;
+  logic   [  PARTS-1:0]              class_0;
+  logic                              rd_class_0_stalled;
+  logic                              wr_class_0_stalled;
+  count_t [  PARTS-1:0]              rd_beats_r;
+  count_t [  PARTS-1:0]              wr_beats_r;
+  count_t [  PARTS-1:0]              throttled_r;
+  logic   [  PARTS-1:0]              rd_step_r;
+  logic   [  PARTS-1:0]              wr_step_r;
+  logic   [  PARTS-1:0]              throttled_step_r;
+  count_t [  PARTS-1:0]              rd_beats;
+  count_t [  PARTS-1:0]              wr_beats;
+  count_t [  PARTS-1:0]              throttled_count;
 
   // Candidates from registers only
   always_comb begin
@@ -138,12 +149,12 @@ module crl_mbr_budget
     end
   end
 
-  assign o_min_level = min_level_r;
-  assign o_max_level = max_level_r;
-  assign o_port_level = port_level_r;
+  assign o_min_level   = min_level_r;
+  assign o_max_level   = max_level_r;
+  assign o_port_level  = port_level_r;
 
   // Class decode
-  assign o_port_ok = !i_enable || !port_level_r[LEVEL_W-1];
+  assign port_level_ok = !port_level_r[LEVEL_W-1];
 
   always_comb begin
     for (int part = 0; part < PARTS; part++) begin
@@ -161,12 +172,27 @@ module crl_mbr_budget
     end
   end
 
+  // A class 0 head held only by a full output queue stops classes 1 and 2 on the other channel.
+  // A controller that shares its bandwidth between pending reads and writes would otherwise
+  // stay busy with their traffic and starve the class 0 partition.
+  always_comb begin
+    for (int part = 0; part < PARTS; part++) class_0[part] = o_class[part] == CLASS_0;
+  end
+
+  assign rd_class_0_stalled = !i_rd_room && (i_rd_waiting & class_0) != '0;
+  assign wr_class_0_stalled = !i_wr_room && (i_wr_waiting & class_0) != '0;
+  assign o_rd_port_ok = !i_enable || (port_level_ok && !wr_class_0_stalled);
+  assign o_wr_port_ok = !i_enable || (port_level_ok && !rd_class_0_stalled);
+
   // An eligible head held back by its budget. A head that lost to another partition of its
   // class is not counted.
   always_comb begin
     for (int part = 0; part < PARTS; part++) begin
-      throttled[part] = (i_rd_eligible[part] || i_wr_eligible[part]) &&
-          (o_class[part] == CLASS_NONE || (o_class[part] != CLASS_0 && !o_port_ok));
+      throttled[part] =
+          (i_rd_eligible[part] &&
+           (o_class[part] == CLASS_NONE || (o_class[part] != CLASS_0 && !o_rd_port_ok))) ||
+          (i_wr_eligible[part] &&
+           (o_class[part] == CLASS_NONE || (o_class[part] != CLASS_0 && !o_wr_port_ok)));
     end
   end
 
@@ -220,7 +246,15 @@ module crl_mbr_budget
       port_level_r >= LEVEL_FLOOR && port_level_r <= PORT_BURST);
 
   a_port_ok_disabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> o_port_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> o_rd_port_ok && o_wr_port_ok);
+
+  a_port_ok_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enable && port_level_r < 0 |-> !o_rd_port_ok && !o_wr_port_ok);
+
+  a_port_ok_cross_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enable && !i_rd_room && (i_rd_waiting & class_0) != '0 |-> !o_wr_port_ok);
 
   for (genvar part = 0; part < PARTS; part++) begin : g_checks
     // A level may sit above a BURST written in the last cycle, so the cap is checked on the

@@ -33,6 +33,7 @@ module crl_mbr_write_queues
     input  logic              i_slot_busy,
     input  logic              i_issue_ready,
     output logic [ PARTS-1:0] o_eligible,
+    output logic [ PARTS-1:0] o_waiting,
     input  logic [ PARTS-1:0] i_grant,
 
     // Granted head
@@ -345,8 +346,9 @@ module crl_mbr_write_queues
 
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
-      o_eligible[p] = i_issue_ready && (head_onehot_r[p] & entry_ready[p*DEPTH+:DEPTH]) != '0 &&
+      o_waiting[p] = (head_onehot_r[p] & entry_ready[p*DEPTH+:DEPTH]) != '0 &&
           !(i_slot_busy && (head_onehot_r[p] & burst_r[p*DEPTH+:DEPTH]) != '0);
+      o_eligible[p] = i_issue_ready && o_waiting[p];
     end
   end
 

@@ -27,7 +27,12 @@ module tb_mbr_budget;
   logic   [PARTS-1:0] rd_eligible;
   logic   [PARTS-1:0] wr_eligible;
   class_e [PARTS-1:0] class_out;
-  logic               port_ok;
+  logic   [PARTS-1:0] rd_waiting;
+  logic   [PARTS-1:0] wr_waiting;
+  logic               rd_room;
+  logic               wr_room;
+  logic               rd_port_ok;
+  logic               wr_port_ok;
   level_t [PARTS-1:0] min_level;
   level_t [PARTS-1:0] max_level;
   level_t             port_level;
@@ -54,7 +59,12 @@ module tb_mbr_budget;
       .i_rd_eligible    (rd_eligible),
       .i_wr_eligible    (wr_eligible),
       .o_class          (class_out),
-      .o_port_ok        (port_ok),
+      .i_rd_waiting     (rd_waiting),
+      .i_wr_waiting     (wr_waiting),
+      .i_rd_room        (rd_room),
+      .i_wr_room        (wr_room),
+      .o_rd_port_ok     (rd_port_ok),
+      .o_wr_port_ok     (wr_port_ok),
       .o_min_level      (min_level),
       .o_max_level      (max_level),
       .o_port_level     (port_level),
@@ -78,6 +88,7 @@ module tb_mbr_budget;
   int passed;
   int failed;
   longint checked_cycles;
+  longint cross_holds;
   int held_by_kind[4];
 
   function automatic int bucket_next(int level, int rate, int cap, int charge);
@@ -97,14 +108,23 @@ module tb_mbr_budget;
     return 2;
   endfunction
 
-  function automatic bit model_port_ok();
-    return !enable || m_port >= 0;
+  // A class 0 head held only by a full output queue stops classes 1 and 2 on the other channel
+  function automatic bit class_0_stalled(bit room, logic [PARTS-1:0] waiting);
+    if (room) return 0;
+    for (int p = 0; p < PARTS; p++) if (waiting[p] && model_class(p) == 0) return 1;
+    return 0;
   endfunction
 
-  function automatic bit may_issue(int part);
+  function automatic bit model_port_ok(bit write);
+    if (!enable) return 1;
+    if (m_port < 0) return 0;
+    return write ? !class_0_stalled(rd_room, rd_waiting) : !class_0_stalled(wr_room, wr_waiting);
+  endfunction
+
+  function automatic bit may_issue(int part, bit write);
     int c;
     c = model_class(part);
-    return c == 0 || (c != 3 && model_port_ok());
+    return c == 0 || (c != 3 && model_port_ok(write));
   endfunction
 
   task automatic error(string text);
@@ -128,7 +148,9 @@ module tb_mbr_budget;
       if (int'(port_level) != m_port) begin
         error($sformatf("port level %0d, expected %0d", int'(port_level), m_port));
       end
-      if (port_ok !== model_port_ok()) error($sformatf("port_ok %0b", port_ok));
+      if (rd_port_ok !== model_port_ok(0)) error($sformatf("read port_ok %0b", rd_port_ok));
+      if (wr_port_ok !== model_port_ok(1)) error($sformatf("write port_ok %0b", wr_port_ok));
+      if (enable && m_port >= 0 && (rd_port_ok != wr_port_ok)) cross_holds++;
       for (int p = 0; p < PARTS; p++) begin
         if (int'(min_level[p]) != m_min[p]) begin
           error($sformatf(
@@ -161,8 +183,9 @@ module tb_mbr_budget;
         int charge;
         bit held;
         charge = int'(rd_grant[p]) + int'(wr_grant[p]);
-        held = (rd_eligible[p] || wr_eligible[p]) &&
-            (model_class(p) == 3 || (model_class(p) != 0 && !model_port_ok()));
+        held = (rd_eligible[p] &&
+                (model_class(p) == 3 || (model_class(p) != 0 && !model_port_ok(0)))) ||
+            (wr_eligible[p] && (model_class(p) == 3 || (model_class(p) != 0 && !model_port_ok(1))));
         m_rd_beats[p] = clear_rd_beats[p] ? 0 : m_rd_beats[p] + longint'(rd_grant[p]);
         m_wr_beats[p] = clear_wr_beats[p] ? 0 : m_wr_beats[p] + longint'(wr_grant[p]);
         m_throttled[p] = clear_throttled[p] ? 0 : m_throttled[p] + longint'(held);
@@ -181,6 +204,10 @@ module tb_mbr_budget;
     wr_grant = '0;
     rd_eligible = '0;
     wr_eligible = '0;
+    rd_waiting = '0;
+    wr_waiting = '0;
+    rd_room = 1'b1;
+    wr_room = 1'b1;
     clear_rd_beats = '0;
     clear_wr_beats = '0;
     clear_throttled = '0;
@@ -232,25 +259,33 @@ module tb_mbr_budget;
 
   // One grant per channel, only to a partition that may issue, and every grant eligible
   task automatic random_cycle(int grant_percent, int eligible_percent);
-    int candidates[$];
+    int rd_candidates[$];
+    int wr_candidates[$];
     idle_inputs();
+    rd_room = $urandom_range(0, 99) < 80;
+    wr_room = $urandom_range(0, 99) < 80;
     for (int p = 0; p < PARTS; p++) begin
-      rd_eligible[p] = $urandom_range(0, 99) < eligible_percent;
-      wr_eligible[p] = $urandom_range(0, 99) < eligible_percent;
-      if (may_issue(p)) candidates.push_back(p);
+      rd_waiting[p] = $urandom_range(0, 99) < eligible_percent;
+      wr_waiting[p] = $urandom_range(0, 99) < eligible_percent;
     end
-    if (candidates.size() != 0 && $urandom_range(0, 99) < grant_percent) begin
+    for (int p = 0; p < PARTS; p++) begin
+      if (rd_room && may_issue(p, 0)) rd_candidates.push_back(p);
+      if (wr_room && may_issue(p, 1)) wr_candidates.push_back(p);
+    end
+    if (rd_candidates.size() != 0 && $urandom_range(0, 99) < grant_percent) begin
       int pick;
-      pick = candidates[$urandom_range(0, candidates.size()-1)];
+      pick = rd_candidates[$urandom_range(0, rd_candidates.size()-1)];
       rd_grant[pick] = 1'b1;
-      rd_eligible[pick] = 1'b1;
+      rd_waiting[pick] = 1'b1;
     end
-    if (candidates.size() != 0 && $urandom_range(0, 99) < grant_percent) begin
+    if (wr_candidates.size() != 0 && $urandom_range(0, 99) < grant_percent) begin
       int pick;
-      pick = candidates[$urandom_range(0, candidates.size()-1)];
+      pick = wr_candidates[$urandom_range(0, wr_candidates.size()-1)];
       wr_grant[pick] = 1'b1;
-      wr_eligible[pick] = 1'b1;
+      wr_waiting[pick] = 1'b1;
     end
+    rd_eligible = rd_room ? rd_waiting : '0;
+    wr_eligible = wr_room ? wr_waiting : '0;
     if ($urandom_range(0, 99) < 2) begin
       unique case ($urandom_range(
           0, 2
@@ -348,7 +383,8 @@ module tb_mbr_budget;
     @(negedge clk);
     enable = 1'b0;
     #1;
-    if (class_out[2] != CLASS_1 || !port_ok) error("disabled regulation not class 1");
+    if (class_out[2] != CLASS_1 || !rd_port_ok || !wr_port_ok)
+      error("disabled regulation not class 1");
     repeat (8) @(negedge clk);
     enable = 1'b1;
     repeat (8) @(negedge clk);
@@ -429,6 +465,7 @@ module tb_mbr_budget;
       end
     end
     idle_inputs();
+    if (cross_holds == 0) error("no cycle held classes 1 and 2 on one channel only");
     finish_test("random", errors_at_start);
   endtask
 
@@ -438,6 +475,7 @@ module tb_mbr_budget;
     passed = 0;
     failed = 0;
     checked_cycles = 0;
+    cross_holds = 0;
     rst_n = 1'b0;
     idle_inputs();
     default_config();
