@@ -275,7 +275,8 @@ Bandwidth regulator
 -------------------
 
 The plan of the regulator was reviewed in the same way before its RTL was written, which gave
-RG-1 to RG-5. RG-6 was found while the units were written. Tests named ``test_mbr_review`` are
+RG-1 to RG-5. RG-6 was found while the units were written, and RG-7 when the test of RG-2
+failed. Tests named ``test_mbr_review`` are
 cocotb tests in ``dv/mbr``, and the order model runs with ``make model``.
 
 .. list-table::
@@ -296,7 +297,7 @@ cocotb tests in ``dv/mbr``, and the order model runs with ``make model``.
      - Each partition has its own read and write queue of four entries and its own credit pulses.
        A master that ignores credits is still served, and the blocking of the port while its
        request is parked is documented.
-     - ``test_mbr_review.test_rg1_blocked_partition_beside_guarantee`` (A at MAX_RATE 0 with a
+     - ``test_mbr_review.test_rg1_throttled_partition_with_credits`` (A at MAX_RATE 0 with a
        hard limit, V at MIN_RATE 0.5, master keeping to credits, V's rate),
        ``test_mbr_review.test_rg1_master_ignoring_credits`` (A's request parked at the port, V
        resumes once A's rate is raised)
@@ -308,7 +309,7 @@ cocotb tests in ``dv/mbr``, and the order model runs with ``make model``.
      - A port bucket is refilled at PORT_RATE and charged by every issue on both channels.
        Classes 1 and 2 issue only while it is at or above zero. The guarantee holds while the sum
        of MIN_RATE is at most PORT_RATE.
-     - ``test_mbr_review.test_rg2_reads_guaranteed_beside_writes`` (controller sustaining 0.94
+     - ``test_mbr_review.test_rg2_reads_against_writes`` (controller sustaining 0.94
        beats per cycle mixed, A writing at full demand, V at least 0.5 within the stated
        tolerance)
    * - RG-3
@@ -318,7 +319,7 @@ cocotb tests in ``dv/mbr``, and the order model runs with ``make model``.
      - major
      - Each bucket's next level for a charge of 0, 1 or 2 beats is computed, cut and floored from
        registered values, and the grants pick one. Buckets are 25 bits wide.
-     - Synthesis of the regulator at 0 ps, ``test_mbr_review.test_rg3_full_burst_after_idle``
+     - Synthesis of the regulator at 0 ps, ``test_mbr_review.test_rg3_long_burst_after_idle``
        (BURST 4,095 after a long idle time, the partition issues at once)
    * - RG-4
      - An ARLEN 15 read every 120 cycles is picked ahead of every class and charged nothing, and
@@ -328,7 +329,7 @@ cocotb tests in ``dv/mbr``, and the order model runs with ``make model``.
      - Bursts go through their partition's class and are charged one beat. A one-entry error slot
        per channel waits only for outstanding requests of the burst's ID hash, and requests of
        that hash are held meanwhile.
-     - ``test_mbr_review.test_rg4_error_bursts_beside_guarantee`` (bursts from one partition every
+     - ``test_mbr_review.test_rg4_error_bursts_beside_minimum`` (bursts from one partition every
        120 cycles beside a partition at MIN_RATE 0.5, whose rate holds),
        ``test_mbr_review.test_rg4_slverr_order`` (SLVERR against earlier and later reads of its
        ID), order model
@@ -338,7 +339,7 @@ cocotb tests in ``dv/mbr``, and the order model runs with ``make model``.
        0.25. The same happens for a while when software lowers MAX_RATE before MIN_RATE.
      - major
      - Class NONE (hard limit and maximum bucket below zero) is decided before class 0.
-     - ``test_mbr_review.test_rg5_min_above_max_with_hard_limit`` (the limit bound holds over
+     - ``test_mbr_review.test_rg5_min_above_max_hard_limit`` (the limit bound holds over
        100,000 cycles), ``test_mbr_review.test_rg5_rate_writes_in_either_order``
    * - RG-6
      - The W beat is taken into an input register before the RAM, and an entry frees only after
@@ -354,3 +355,14 @@ cocotb tests in ``dv/mbr``, and the order model runs with ``make model``.
        ahead of it in a one-beat early register, and the loop is four cycles.
      - ``test_mbr_review.test_rg6_one_partition_write_loop``,
        ``test_mbr_perf.test_issue_rate_one_partition``, queue unit testbench
+   * - RG-7
+     - The test of RG-2 failed: V reads at MIN_RATE 0.5, A writes at full demand, PORT_RATE 0.94 and
+       the controller takes 0.94 beats per cycle, alternating between the reads and writes it
+       holds. The port bucket held A to what V left, but every issue then filled the controller,
+       so half of its slots went to A's writes and V got 0.47 beats per cycle.
+     - critical
+     - A class 0 head that waits only for room in its channel's output queue stops classes 1 and 2
+       on the other channel, so the controller drains the other channel's requests and takes the
+       class 0 request.
+     - ``test_mbr_review.test_rg2_reads_against_writes``,
+       ``test_mbr_directed.test_cross_channel_hold``, budget unit testbench

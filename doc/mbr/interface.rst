@@ -635,10 +635,12 @@ cycle. Its class is the first row of the table whose condition holds:
      - first, whatever the port bucket
    * - 1
      - MAXB >= 0
-     - when no class 0 head of that channel is eligible, and PORTB >= 0
+     - when no class 0 head of that channel is eligible, PORTB >= 0, and no class 0 head of the
+       other channel is stalled
    * - 2
      - otherwise
-     - when no class 0 or 1 head of that channel is eligible, and PORTB >= 0
+     - when no class 0 or 1 head of that channel is eligible, PORTB >= 0, and no class 0 head of
+       the other channel is stalled
 
 Because NONE is decided first, a hard-limited partition with MIN_RATE above MAX_RATE still keeps
 its limit. With CTRL.ENABLE clear every partition is class 1 and PORTB is taken as non-negative.
@@ -653,6 +655,18 @@ The port bucket ties the two channels together. Every issue on either channel ch
 classes 1 and 2 stop while it is below zero, so idle bandwidth beyond the guarantees is shared
 across reads and writes. PORT_RATE is meant to be set to the beats per cycle that the controller
 sustains. Its reset value of 2.0 is one beat per channel per cycle, which never stops anything.
+
+A class 0 head is stalled when it meets every condition of eligibility except room downstream,
+because its channel's output queue is full. While a class 0 head is stalled on one channel,
+classes 1 and 2 do not issue on the other channel, and class 0 still does. A controller that
+shares its bandwidth between the reads and writes it holds would otherwise stay busy with the
+other channel's traffic. For example, with partition V reading at MIN_RATE 0.5, partition A
+writing at full demand, PORT_RATE 0.94 and a controller that takes 0.94 beats per cycle and
+alternates between pending reads and writes, the port bucket alone let A's writes fill every
+other controller slot, and V got 0.47 beats per cycle. With the hold, A's writes stop while V's
+read waits, the controller drains its writes and takes V's read. The hold does not apply with
+CTRL.ENABLE clear.
+
 MIN_RATE is guaranteed to a partition with demand as long as the sum of MIN_RATE over all
 partitions is at most PORT_RATE and the controller sustains PORT_RATE.
 
