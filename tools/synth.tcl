@@ -2,9 +2,11 @@
 # Words are key=value: top, out, sdc, list (file lists, paths relative to the list), file,
 # define, param, lib (in reading order), dont_use, threads, reset, unit (instances to group
 # by), keep (modules whose border stays, to see which unit a path crosses) and netlist (file
-# name inside out), and stages (folder of the inner stages for the equivalence check).
+# name inside out), stages (folder of the inner stages for the equivalence check), effort
+# (of the build, medium unless given) and pin_trees (loads from which synthesis builds buffer
+# trees itself, left to layout unless given).
 
-array set single {top "" out "" sdc "" threads 2 netlist "" dont_use "" reset "" stages ""}
+array set single {top "" out "" sdc "" threads 2 netlist "" dont_use "" reset "" stages "" effort medium pin_trees ""}
 array set multi {list {} file {} define {} param {} lib {} unit {} keep {}}
 foreach word $argv {
   set split [string first = $word]
@@ -109,12 +111,15 @@ foreach parameter $multi(param) {
 }
 read_rtl {*}$options {*}$sources
 read_sdc $single(sdc)
+if {$single(pin_trees) ne ""} {
+  set_layout_estimate -figures [list pin_trees $single(pin_trees)]
+}
 
 if {$single(stages) ne ""} {
   file delete -force $single(stages)
-  synthesize -stages $single(stages)
+  synthesize -effort $single(effort) -stages $single(stages)
 } else {
-  synthesize
+  synthesize -effort $single(effort)
 }
 
 write_netlist [file join $out $single(netlist)]

@@ -39,6 +39,9 @@ SYNTH_TIMEOUT ?= 3600
 # Modules whose borders stay in the netlist, so that timing paths show the units they cross
 SYNTH_KEEP ?=
 
+# Build effort and buffer trees of a run, as key=value words of the synthesis script
+SYNTH_OPTIONS ?=
+
 define SYNTH_RUN
 	mkdir -p $(1)
 	rm -f $(1)/synth_*.rpt $(1)/synth_*.txt $(1)/$(2).v
@@ -47,6 +50,7 @@ define SYNTH_RUN
 	  $(foreach parameter,$(4),param=$(parameter)) $(foreach unit,$(5),unit=$(unit)) \
 	  sdc=$(abspath $(6)) $(foreach lib,$(7),lib=$(lib)) 'dont_use=$(8)' reset=$(9) \
 	  $(foreach module,$(SYNTH_KEEP),keep=$(module)) threads=$(SYNTH_THREADS) stages=$(abspath $(1))/stages \
+	  $(SYNTH_OPTIONS) \
 	  > $(1)/synth.log 2>&1 \
 	  || { tail -n 30 $(1)/synth.log; echo "synthesis failed, log in $(1)/synth.log"; exit 1; }
 	$(SYNTH_SUMMARY) $(1) $(1)/synth.log
