@@ -42,6 +42,8 @@ module crl_mbr_arbiter
   logic [PARTS-1:0] class0;
   logic [PARTS-1:0] class1;
   logic [PARTS-1:0] class2;
+  logic [PARTS-1:0] class1_any_port;
+  logic [PARTS-1:0] class2_any_port;
   logic [PARTS-1:0] pick0;
   logic [PARTS-1:0] pick1;
   logic [PARTS-1:0] pick2;
@@ -55,19 +57,26 @@ module crl_mbr_arbiter
   always_comb begin
     for (int part = 0; part < PARTS; part++) begin
       class0[part] = i_eligible[part] && i_class[part] == CLASS_0;
-      class1[part] = i_eligible[part] && i_class[part] == CLASS_1 && i_port_ok;
-      class2[part] = i_eligible[part] && i_class[part] == CLASS_2 && i_port_ok;
+      class1_any_port[part] = i_eligible[part] && i_class[part] == CLASS_1;
+      class2_any_port[part] = i_eligible[part] && i_class[part] == CLASS_2;
     end
   end
 
-  assign pick0 = rotate_first(class0, above_last);
-  assign pick1 = rotate_first(class1, above_last);
-  assign pick2 = rotate_first(class2, above_last);
+  assign class1 = i_port_ok ? class1_any_port : '0;
+  assign class2 = i_port_ok ? class2_any_port : '0;
+
+  // The port bucket arrives late, so classes 1 and 2 are picked without it and it only gates
+  // the result
+  assign pick0  = rotate_first(class0, above_last);
+  assign pick1  = rotate_first(class1_any_port, above_last);
+  assign pick2  = rotate_first(class2_any_port, above_last);
 
   always_comb begin
     if (class0 != '0) begin
       o_grant = pick0;
-    end else if (class1 != '0) begin
+    end else if (!i_port_ok) begin
+      o_grant = '0;
+    end else if (class1_any_port != '0) begin
       o_grant = pick1;
     end else begin
       o_grant = pick2;

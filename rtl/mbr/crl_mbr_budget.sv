@@ -99,6 +99,10 @@ module crl_mbr_budget
   logic   [  PARTS-1:0]              class_0;
   logic                              rd_class_0_stalled;
   logic                              wr_class_0_stalled;
+  logic   [  PARTS-1:0]              rd_held;
+  logic   [  PARTS-1:0]              wr_held;
+  logic                              rd_hold_r;
+  logic                              wr_hold_r;
   count_t [  PARTS-1:0]              rd_beats_r;
   count_t [  PARTS-1:0]              wr_beats_r;
   count_t [  PARTS-1:0]              throttled_r;
@@ -172,27 +176,39 @@ module crl_mbr_budget
     end
   end
 
-  // A class 0 head held only by a full output queue stops classes 1 and 2 on the other channel.
-  // A controller that shares its bandwidth between pending reads and writes would otherwise
-  // stay busy with their traffic and starve the class 0 partition.
+  // A class 0 head held only by a full output queue stops classes 1 and 2 on the other channel
+  // in the next cycle. A controller that shares its bandwidth between pending reads and writes
+  // would otherwise stay busy with their traffic and starve the class 0 partition. The hold
+  // is registered to keep the class 0 search out of the arbiter loop.
   always_comb begin
     for (int part = 0; part < PARTS; part++) class_0[part] = o_class[part] == CLASS_0;
   end
 
   assign rd_class_0_stalled = !i_rd_room && (i_rd_waiting & class_0) != '0;
   assign wr_class_0_stalled = !i_wr_room && (i_wr_waiting & class_0) != '0;
-  assign o_rd_port_ok = !i_enable || (port_level_ok && !wr_class_0_stalled);
-  assign o_wr_port_ok = !i_enable || (port_level_ok && !rd_class_0_stalled);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_hold_r <= 1'b0;
+      wr_hold_r <= 1'b0;
+    end else begin
+      rd_hold_r <= wr_class_0_stalled;
+      wr_hold_r <= rd_class_0_stalled;
+    end
+  end
+
+  assign o_rd_port_ok = !i_enable || (port_level_ok && !rd_hold_r);
+  assign o_wr_port_ok = !i_enable || (port_level_ok && !wr_hold_r);
 
   // An eligible head held back by its budget. A head that lost to another partition of its
   // class is not counted.
   always_comb begin
     for (int part = 0; part < PARTS; part++) begin
-      throttled[part] =
-          (i_rd_eligible[part] &&
-           (o_class[part] == CLASS_NONE || (o_class[part] != CLASS_0 && !o_rd_port_ok))) ||
-          (i_wr_eligible[part] &&
-           (o_class[part] == CLASS_NONE || (o_class[part] != CLASS_0 && !o_wr_port_ok)));
+      rd_held[part] = i_rd_eligible[part] &&
+          (o_class[part] == CLASS_NONE || (o_class[part] != CLASS_0 && !o_rd_port_ok));
+      wr_held[part] = i_wr_eligible[part] &&
+          (o_class[part] == CLASS_NONE || (o_class[part] != CLASS_0 && !o_wr_port_ok));
+      throttled[part] = rd_held[part] || wr_held[part];
     end
   end
 
@@ -254,7 +270,7 @@ module crl_mbr_budget
 
   a_port_ok_cross_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_enable && !i_rd_room && (i_rd_waiting & class_0) != '0 |-> !o_wr_port_ok);
+      !i_rd_room && (i_rd_waiting & class_0) != '0 |=> !i_enable || !o_wr_port_ok);
 
   for (genvar part = 0; part < PARTS; part++) begin : g_checks
     // A level may sit above a BURST written in the last cycle, so the cap is checked on the
@@ -277,7 +293,7 @@ module crl_mbr_budget
 
     a_throttled_not_granted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        throttled[part] |-> !i_rd_grant[part] && !i_wr_grant[part]);
+        !(rd_held[part] && i_rd_grant[part]) && !(wr_held[part] && i_wr_grant[part]));
 
     // Two grants charge two beats unless a clamp bites
     a_min_charged :

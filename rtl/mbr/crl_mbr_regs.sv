@@ -148,11 +148,20 @@ module crl_mbr_regs
   logic                    error_write_r;
   logic   [    ADDR_W-1:0] error_addr_r;
   logic   [      ID_W-1:0] error_id_r;
+  logic   [    ADDR_W-1:0] error_addr;
+  logic   [      ID_W-1:0] error_id;
+  logic                    capture_rd_r;
+  logic                    capture_wr_r;
+  logic   [    ADDR_W-1:0] rd_error_addr_r;
+  logic   [      ID_W-1:0] rd_error_id_r;
+  logic   [    ADDR_W-1:0] wr_error_addr_r;
+  logic   [      ID_W-1:0] wr_error_id_r;
   count_t                  error_count_r;
   logic   [           1:0] error_step_r;
   count_t                  error_count;
   logic                    error_clear;
   logic                    error_kept;
+  logic                    error_take;
   logic                    error_count_clear;
 
   // Address decode
@@ -187,9 +196,9 @@ module crl_mbr_regs
         GLOBAL_DEPTHS: read_value = DEPTHS_VALUE;
         GLOBAL_PORT_LEVEL: read_value = level_word(i_port_level);
         GLOBAL_ERR_STATUS: read_value[1:0] = {error_write_r, error_r};
-        GLOBAL_ERR_ADDR_LO: read_value = error_addr_r[WORD_W-1:0];
-        GLOBAL_ERR_ADDR_HI: read_value[ADDR_HI_W-1:0] = error_addr_r[ADDR_W-1:WORD_W];
-        GLOBAL_ERR_ID: read_value[ID_W-1:0] = error_id_r;
+        GLOBAL_ERR_ADDR_LO: read_value = error_addr[WORD_W-1:0];
+        GLOBAL_ERR_ADDR_HI: read_value[ADDR_HI_W-1:0] = error_addr[ADDR_W-1:WORD_W];
+        GLOBAL_ERR_ID: read_value[ID_W-1:0] = error_id;
         GLOBAL_ERR_COUNT: read_value = error_count;
         GLOBAL_IRQ_ENABLE: read_value[0] = irq_enable_r;
         default: begin
@@ -348,32 +357,62 @@ module crl_mbr_regs
     end
   end
 
-  // Error record. A burst arriving with a clear of ERROR stays recorded, so it is never lost,
-  // and when both channels report in one cycle the read is kept.
+  // Error record. Only a burst that finds ERROR clear is recorded, so one arriving with a clear
+  // of ERROR is counted but not recorded. When both channels report in one cycle the read is kept.
   assign error_clear = global_write && access_slot == GLOBAL_ERR_STATUS && access_strb_r[0] &&
       access_wdata_r[0];
   assign error_kept = error_r && !error_clear;
+  assign error_take = !error_r && (i_rd_error || i_wr_error);
   assign error_count_clear = global_write && access_slot == GLOBAL_ERR_COUNT;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       error_r       <= 1'b0;
       error_write_r <= 1'b0;
-      error_addr_r  <= '0;
-      error_id_r    <= '0;
     end else begin
-      error_r <= error_kept || i_rd_error || i_wr_error;
-      if (!error_kept && i_rd_error) begin
+      error_r <= error_kept || error_take;
+      if (!error_r && i_rd_error) begin
         error_write_r <= 1'b0;
-        error_addr_r  <= i_rd_error_addr;
-        error_id_r    <= i_rd_error_id;
-      end else if (!error_kept && i_wr_error) begin
+      end else if (!error_r && i_wr_error) begin
         error_write_r <= 1'b1;
-        error_addr_r  <= i_wr_error_addr;
-        error_id_r    <= i_wr_error_id;
       end else if (error_clear) begin
         error_write_r <= 1'b0;
       end
+    end
+  end
+
+  // The address and ID of a burst come from the late issue bus, so they are staged for a cycle
+  // before they are recorded. A read in that cycle takes the staged value.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      capture_rd_r <= 1'b0;
+      capture_wr_r <= 1'b0;
+      error_addr_r <= '0;
+      error_id_r   <= '0;
+    end else begin
+      capture_rd_r <= !error_r && i_rd_error;
+      capture_wr_r <= !error_r && !i_rd_error && i_wr_error;
+      error_addr_r <= error_addr;
+      error_id_r   <= error_id;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_error_addr_r <= i_rd_error_addr;
+    rd_error_id_r   <= i_rd_error_id;
+    wr_error_addr_r <= i_wr_error_addr;
+    wr_error_id_r   <= i_wr_error_id;
+  end
+
+  always_comb begin
+    error_addr = error_addr_r;
+    error_id   = error_id_r;
+    if (capture_rd_r) begin
+      error_addr = rd_error_addr_r;
+      error_id   = rd_error_id_r;
+    end else if (capture_wr_r) begin
+      error_addr = wr_error_addr_r;
+      error_id   = wr_error_id_r;
     end
   end
 
@@ -409,11 +448,11 @@ module crl_mbr_regs
       i_apb_paddr
   ) && $stable(
       i_apb_pwrite
-  ) && $stable(
+  ) && (!i_apb_pwrite || $stable(
       i_apb_pwdata
   ) && $stable(
       i_apb_pstrb
-  ));
+  )));
 
   // Responses
   a_error_in_access_only :
@@ -441,7 +480,10 @@ module crl_mbr_regs
 
   a_read_error_recorded_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !error_kept && i_rd_error |=> error_r && !error_write_r);
+      !error_r && i_rd_error |=> error_r && !error_write_r);
+
+  a_error_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) error_r && error_clear |=> !error_r);
 
   for (genvar p = 0; p < PARTS; p++) begin : g_checks
     a_burst_nonzero :

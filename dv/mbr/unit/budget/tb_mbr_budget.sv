@@ -115,10 +115,16 @@ module tb_mbr_budget;
     return 0;
   endfunction
 
+  // The hold takes effect in the cycle after the stall
+  bit m_rd_hold;
+  bit m_wr_hold;
+  bit next_rd_hold;
+  bit next_wr_hold;
+
   function automatic bit model_port_ok(bit write);
     if (!enable) return 1;
     if (m_port < 0) return 0;
-    return write ? !class_0_stalled(rd_room, rd_waiting) : !class_0_stalled(wr_room, wr_waiting);
+    return write ? !m_wr_hold : !m_rd_hold;
   endfunction
 
   function automatic bit may_issue(int part, bit write);
@@ -143,6 +149,8 @@ module tb_mbr_budget;
         m_throttled[p] = 0;
       end
       m_port = PORT_CAP;
+      m_rd_hold = 0;
+      m_wr_hold = 0;
     end else begin
       checked_cycles++;
       if (int'(port_level) != m_port) begin
@@ -179,6 +187,8 @@ module tb_mbr_budget;
         end
       end
 
+      next_rd_hold = class_0_stalled(wr_room, wr_waiting);
+      next_wr_hold = class_0_stalled(rd_room, rd_waiting);
       for (int p = 0; p < PARTS; p++) begin
         int charge;
         bit held;
@@ -195,6 +205,8 @@ module tb_mbr_budget;
       end
       m_port = bucket_next(m_port, int'(port_rate), PORT_CAP,
                            int'(rd_grant != '0) + int'(wr_grant != '0));
+      m_rd_hold = next_rd_hold;
+      m_wr_hold = next_wr_hold;
     end
   end
 
