@@ -42,6 +42,11 @@ SYNTH_KEEP ?=
 # Build effort and buffer trees of a run, as key=value words of the synthesis script
 SYNTH_OPTIONS ?=
 
+# The regulator is built at high effort with buffer trees from eight loads. At the default the
+# timing report moved by up to 200 ps between builds of RTL that differed in a few gates, most
+# of it on high fan-out nets that were left to layout.
+MBR_SYNTH_OPTIONS := effort=high pin_trees=8
+
 define SYNTH_RUN
 	mkdir -p $(1)
 	rm -f $(1)/synth_*.rpt $(1)/synth_*.txt $(1)/$(2).v
