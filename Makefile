@@ -157,11 +157,9 @@ MBR_SYN_DIR := $(SYN_DIR)/mbr
 MBR_SDC := syn/crl_mbr.sdc
 MBR_SYNTH_UNITS := u_read_queues u_write_queues u_read_arbiter u_write_arbiter u_budget u_downstream u_regs
 
-# The regulator is built at high effort with buffer trees from eight loads, because at the
-# default the timing report moved by up to 200 ps between builds of RTL that differed in a few
-# gates, most of it on high fan-out nets that were left to layout.
+# The regulator takes its own synthesis options, see tools/tools.mk
 .PHONY: synth-mbr
-synth-mbr: SYNTH_OPTIONS = effort=high pin_trees=8
+synth-mbr: SYNTH_OPTIONS = $(MBR_SYNTH_OPTIONS)
 synth-mbr:
 	$(call SYNTH_RUN,$(MBR_SYN_DIR),$(MBR_TOP),$(MBR_LIST) rtl/crl_ram_macros.f,,$(MBR_SYNTH_UNITS),$(MBR_SDC),$(SYNTH_LIBS),$(ASAP7_DONT_USE),i_rst_n)
 
