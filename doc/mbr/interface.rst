@@ -128,7 +128,7 @@ handshake rules. No input reaches an output in the same cycle.
    * - o_s_wready
      - out
      - 1
-     - Write beat ready, registered, high while an accepted write waits for beats
+     - Write beat ready, registered (see Write data)
    * - i_s_wdata
      - in
      - 512
@@ -636,11 +636,11 @@ cycle. Its class is the first row of the table whose condition holds:
    * - 1
      - MAXB >= 0
      - when no class 0 head of that channel is eligible, PORTB >= 0, and no class 0 head of the
-       other channel is stalled
+       other channel was stalled in the cycle before
    * - 2
      - otherwise
      - when no class 0 or 1 head of that channel is eligible, PORTB >= 0, and no class 0 head of
-       the other channel is stalled
+       the other channel was stalled in the cycle before
 
 Because NONE is decided first, a hard-limited partition with MIN_RATE above MAX_RATE still keeps
 its limit. With CTRL.ENABLE clear every partition is class 1 and PORTB is taken as non-negative.
@@ -657,8 +657,10 @@ across reads and writes. PORT_RATE is meant to be set to the beats per cycle tha
 sustains. Its reset value of 2.0 is one beat per channel per cycle, which never stops anything.
 
 A class 0 head is stalled when it meets every condition of eligibility except room downstream,
-because its channel's output queue is full. While a class 0 head is stalled on one channel,
-classes 1 and 2 do not issue on the other channel, and class 0 still does. A controller that
+because its channel's output queue is full. When a class 0 head is stalled on one channel in a
+cycle, classes 1 and 2 do not issue on the other channel in the next cycle, and class 0 still
+does. The stall is judged with the classes of its own cycle, and the hold is registered to keep
+it out of the arbiter's path. A controller that
 shares its bandwidth between the reads and writes it holds would otherwise stay busy with the
 other channel's traffic. For example, with partition V reading at MIN_RATE 0.5, partition A
 writing at full demand, PORT_RATE 0.94 and a controller that takes 0.94 beats per cycle and

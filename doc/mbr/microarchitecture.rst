@@ -143,6 +143,7 @@ The output queues are sized for that rate with room judged from registers:
 Reset
 -----
 
-Every queue, skid, link, slot, counter and pointer register is reset, and the buckets reset to
-full. The beat RAM is not reset, because an entry is read only after its beat was written. Each
+Every valid bit, pointer, counter, slot and ready register is reset, and the buckets reset to
+full. The payloads behind a valid bit (queue entries, skid registers, link indices, the W order
+list, the early beat) are not reset, because nothing reads them while their valid bit is clear. The beat RAM is not reset, because an entry is read only after its beat was written. Each
 ready and valid towards a peer is its register ANDed with ``i_rst_n``.
