@@ -92,9 +92,9 @@ The model found no fault in the rules of the interface document, the write data 
 early register and its one-cycle exception included. Figures are from the 8-core machine while it
 was shared with other jobs (load average 9 to 14), with one checker thread per run. The reads run
 is compiled with ``-O1``, which takes about one minute. The smaller runs and the mutants are
-compiled with ``-O0`` in about 12 seconds, because at that size they check faster than ``-O1``
-compiles. ``make all`` with ``-j3`` took 197 to 211 seconds, and 297 seconds when every run was
-compiled with ``-O1``.
+compiled with ``-O0`` in about 12 seconds, because at that size ``-O1`` costs more compile time
+than it saves in checking. ``make all`` with ``-j3`` took 197 to 211 seconds, and 297 seconds
+when every run was compiled with ``-O1``.
 
 ============== =================================== ============ ==========
 run            size                                states       seconds
@@ -105,4 +105,6 @@ reads_credit   3 reads, credit-keeping master      7,847        24 to 27
 writes_credit  3 writes, credit-keeping master     21,314       65 to 69
 ============== =================================== ============ ==========
 
-The request counts are the same as before the early register was added. FOUR_WRITES
+A run with four writes (credit-ignoring master, ``-O1``) found no error in 192,114 states and took
+180 seconds to check after a minute of compiling. That would take ``make all`` past five minutes,
+so the write runs keep three writes.

@@ -13,7 +13,8 @@ MODEL := crl_mbr_order.m
 RUMURFLAGS ?= --pack-state off --threads $(THREADS) --deadlock-detection stuttering
 
 RUNS := reads writes reads_credit writes_credit
-MUTANTS := mu_no_links mu_slot_no_wait mu_slot_no_block mu_w_newest_first mu_skid_stays
+MUTANTS := mu_no_links mu_slot_no_wait mu_slot_no_block mu_w_newest_first mu_skid_stays \
+  mu_early_wrong_write mu_wready_early_full
 
 .PHONY: all runs mutants tools clean
 
@@ -49,9 +50,16 @@ EDIT_mu_w_newest_first := $(WRITES) -e 's/f := oldw.fifo\[0\];/f := oldw.fifo[ol
 EXPECT_mu_w_newest_first := W beat taken for another write
 EDIT_mu_skid_stays := $(SMALL_READS) -e 's/if old.q\[p\].count < DEPTH | freed = p then/if false then/'
 EXPECT_mu_skid_stays := deadlock
+EDIT_mu_early_wrong_write := $(WRITES) -e 's/ws.early.slot := s;/ws.early.slot := ch[WRITE].q[p].head;/'
+EXPECT_mu_early_wrong_write := W beat taken for another write
+EDIT_mu_wready_early_full := $(WRITES) -e 's/ws.wready := !ws.early.valid | /ws.wready := true | /'
+EXPECT_mu_wready_early_full := W beat taken while the early register is full
 
 # The mutants fail within seconds, so they are built without optimisation
 $(addprefix $(BUILD)/,$(MUTANTS)): CFLAGS := -O0 -w -mcx16
+
+# So are the smaller runs, where -O1 costs more compile time than it saves
+$(BUILD)/writes $(BUILD)/reads_credit $(BUILD)/writes_credit: CFLAGS := -O0 -mcx16
 
 $(BUILD):
 	mkdir -p $@

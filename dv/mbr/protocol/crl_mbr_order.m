@@ -100,6 +100,22 @@ type
     beats: beats_t;
   end;
 
+  -- A beat taken ahead of its AW is given its tag at that AW's handshake.
+  beat_rec: record
+    ahead: boolean;
+    tag: tag_rec;
+  end;
+
+  -- One-beat early register. A delayed beat already belongs to the entry
+  -- at part and slot and is written there in the next cycle.
+  early_rec: record
+    valid: boolean;
+    delayed: boolean;
+    beat: beat_rec;
+    part: part_t;
+    slot: slot_t;
+  end;
+
   -- one channel: partition queues, skid, error slot, output queue,
   -- controller, response slice and upstream master
   chan_rec: record
@@ -130,6 +146,8 @@ type
     fifo: array [fifo_t] of place_rec;
     fifo_count: fifon_t;
     wready: boolean;
+    early: early_rec;
+    ahead: boolean;
     mw: array [ctl_t] of mw_rec;
     mw_count: reqn_t;
     wq: array [wq_t] of tag_rec;
@@ -160,7 +178,7 @@ begin
   if ch[ck].q[p].count = 0 then return false; endif;
   e := head_of(ch[ck].q[p]);
   if e.link then return false; endif;
-  if ck = WRITE & e.beats != 0 then return false; endif;
+  if ck = WRITE & (e.beats != 0 | !e.burst & !e.has_data) then return false; endif;
   if RULE_SLOT_BLOCKS & ch[ck].slot.valid & ch[ck].slot.tag.id = e.tag.id then return false; endif;
   if ch[ck].pending[e.tag.id] = OUT_MAX then return false; endif;
   if ch[ck].oq_count = OUTQ then return false; endif;
@@ -211,7 +229,7 @@ end;
 function quiescent(): boolean;
 begin
   return ch[READ].sent = NREAD & ch[WRITE].sent = NWRITE & empty_chan(READ) & empty_chan(WRITE)
-    & ws.fifo_count = 0 & ws.mw_count = 0 & ws.wq_count = 0;
+    & ws.fifo_count = 0 & ws.mw_count = 0 & ws.wq_count = 0 & !ws.early.valid & !ws.ahead;
 end;
 
 function held_downstream(ck: chan_t; i: id_t): 0..OUTQ+NREQ;
@@ -267,9 +285,6 @@ begin
   endif;
   if ck = WRITE then
     ch[ck].q[p].e[t].beats := burst ? BURST_BEATS : 1;
-    ws.fifo[ws.fifo_count].part := p;
-    ws.fifo[ws.fifo_count].slot := t;
-    ws.fifo_count := ws.fifo_count + 1;
   endif;
   ch[ck].q[p].count := ch[ck].q[p].count + 1;
 end;
@@ -303,6 +318,42 @@ begin
   ch[ck].sl_count := ch[ck].sl_count + 1;
 end;
 
+-- W beat into an accepted write. With delay set, the beat waits a cycle in
+-- the early register because the entry reuses the RAM slot read out this cycle.
+procedure take_beat(p: part_t; s: slot_t; b: beat_rec; delay: boolean);
+var e: entry_rec;
+begin
+  e := ch[WRITE].q[p].e[s];
+  assert e.valid & !b.ahead & e.beats > 0 "W beat taken for another write";
+  assert e.tag.id = b.tag.id & e.tag.idx = b.tag.idx "W beat taken for another write";
+  ch[WRITE].q[p].e[s].beats := e.beats - 1;
+  if delay then
+    ws.early.valid := true;
+    ws.early.delayed := true;
+    ws.early.beat := b;
+    ws.early.part := p;
+    ws.early.slot := s;
+  elsif !e.burst then
+    ch[WRITE].q[p].e[s].has_data := true;
+    ch[WRITE].q[p].e[s].data := b.tag;
+  endif;
+end;
+
+-- delayed beat into the entry it was taken for
+procedure store_delayed();
+var e: entry_rec; b: beat_rec;
+begin
+  b := ws.early.beat;
+  e := ch[WRITE].q[ws.early.part].e[ws.early.slot];
+  assert e.valid & e.tag.id = b.tag.id & e.tag.idx = b.tag.idx "W beat taken for another write";
+  if !e.burst then
+    ch[WRITE].q[ws.early.part].e[ws.early.slot].has_data := true;
+    ch[WRITE].q[ws.early.part].e[ws.early.slot].data := b.tag;
+  endif;
+  undefine ws.early;
+  ws.early.valid := false;
+end;
+
 -- One cycle of a channel. choice 0 sends nothing, otherwise it is
 -- 1 + part * 2 * NID + id * 2 + burst. grant PARTS is no grant.
 procedure cycle(ck: chan_t; choice: choice_t; wbeat: boolean; grant: partn_t;
@@ -321,6 +372,13 @@ var
   found: boolean;
   write: boolean;
   at: reqn_t;
+  entering: boolean;
+  enter_part: part_t;
+  enter_slot: slot_t;
+  enter_full: boolean;
+  early: early_rec;
+  b: beat_rec;
+  n: beats_t;
 begin
   old := ch[ck];
   oldw := ws;
@@ -440,38 +498,15 @@ begin
     ch[ck].sl_count := ch[ck].sl_count - 1;
   endif;
 
-  -- W beat, taken for the oldest accepted write still waiting for beats
-  if wbeat then
-    tag := ws.mw[0].tag;
-    f := oldw.fifo[0];
-    e := ch[ck].q[f.part].e[f.slot];
-    assert e.valid & e.tag.id = tag.id & e.tag.idx = tag.idx "W beat taken for another write";
-    ch[ck].q[f.part].e[f.slot].beats := e.beats - 1;
-    if !e.burst then
-      ch[ck].q[f.part].e[f.slot].has_data := true;
-      ch[ck].q[f.part].e[f.slot].data := tag;
-    endif;
-    if e.beats = 1 then
-      for k: fifo_t do
-        if k < PARTS * DEPTH - 1 then ws.fifo[k] := ws.fifo[k + 1]; endif;
-      end;
-      undefine ws.fifo[PARTS * DEPTH - 1];
-      ws.fifo_count := ws.fifo_count - 1;
-    endif;
-    ws.mw[0].beats := ws.mw[0].beats - 1;
-    if ws.mw[0].beats = 0 then
-      for k: ctl_t do
-        if k < NREQ - 1 then ws.mw[k] := ws.mw[k + 1]; endif;
-      end;
-      undefine ws.mw[NREQ - 1];
-      ws.mw_count := ws.mw_count - 1;
-    endif;
-  endif;
-
   -- parked request moves in when its queue has room this cycle
+  entering := false;
   if old.skid.valid then
     p := old.skid.part;
     if old.q[p].count < DEPTH | freed = p then
+      entering := true;
+      enter_part := p;
+      enter_full := old.q[p].count = DEPTH;
+      enter_slot := tail(ch[ck].q[p]);
       enqueue(ck, p, old.skid.tag, old.skid.burst);
       undefine ch[ck].skid;
       ch[ck].skid.valid := false;
@@ -492,6 +527,11 @@ begin
       ch[ck].credits[p] := ch[ck].credits[p] - 1;
     endif;
     if room then
+      assert !entering "two requests enter the queues in one cycle";
+      entering := true;
+      enter_part := p;
+      enter_full := old.q[p].count = DEPTH;
+      enter_slot := tail(ch[ck].q[p]);
       enqueue(ck, p, tag, burst);
     else
       ch[ck].skid.valid := true;
@@ -499,16 +539,96 @@ begin
       ch[ck].skid.tag := tag;
       ch[ck].skid.burst := burst;
     endif;
+
+    -- beats the master still owes
     if write then
-      ws.mw[ws.mw_count].tag := tag;
-      ws.mw[ws.mw_count].beats := burst ? BURST_BEATS : 1;
-      ws.mw_count := ws.mw_count + 1;
+      n := burst ? BURST_BEATS : 1;
+      if oldw.ahead then
+        n := n - 1;
+        ws.ahead := false;
+        if ws.early.valid & ws.early.beat.ahead then
+          ws.early.beat.ahead := false;
+          ws.early.beat.tag := tag;
+        endif;
+      endif;
+      if n > 0 then
+        ws.mw[ws.mw_count].tag := tag;
+        ws.mw[ws.mw_count].beats := n;
+        ws.mw_count := ws.mw_count + 1;
+      endif;
+    endif;
+  endif;
+
+  if write then
+    early := ws.early;
+
+    -- master's W beat
+    if wbeat then
+      assert !(oldw.early.valid & oldw.fifo_count = 0)
+        "W beat taken while the early register is full and no write waits";
+      if ws.mw_count > 0 then
+        b.ahead := false;
+        b.tag := ws.mw[0].tag;
+        ws.mw[0].beats := ws.mw[0].beats - 1;
+        if ws.mw[0].beats = 0 then
+          for k: ctl_t do
+            if k < NREQ - 1 then ws.mw[k] := ws.mw[k + 1]; endif;
+          end;
+          undefine ws.mw[NREQ - 1];
+          ws.mw_count := ws.mw_count - 1;
+        endif;
+      else
+        undefine b;
+        b.ahead := true;
+        ws.ahead := true;
+      endif;
+    endif;
+
+    -- last cycle's delayed beat
+    if early.valid & early.delayed then
+      store_delayed();
+    endif;
+
+    -- oldest waiting, entering or early
+    if wbeat then
+      if ws.fifo_count > 0 then
+        f := oldw.fifo[0];
+        take_beat(f.part, f.slot, b, false);
+        if ch[ck].q[f.part].e[f.slot].beats = 0 then
+          for k: fifo_t do
+            if k < PARTS * DEPTH - 1 then ws.fifo[k] := ws.fifo[k + 1]; endif;
+          end;
+          undefine ws.fifo[PARTS * DEPTH - 1];
+          ws.fifo_count := ws.fifo_count - 1;
+        endif;
+      elsif entering then
+        take_beat(enter_part, enter_slot, b, enter_full);
+      else
+        ws.early.valid := true;
+        ws.early.delayed := false;
+        ws.early.beat := b;
+      endif;
+    endif;
+
+    -- early beat to the entering write
+    if early.valid & !early.delayed & entering then
+      undefine ws.early;
+      ws.early.valid := false;
+      take_beat(enter_part, enter_slot, early.beat, enter_full);
+    endif;
+
+    if entering then
+      if ch[ck].q[enter_part].e[enter_slot].beats > 0 then
+        ws.fifo[ws.fifo_count].part := enter_part;
+        ws.fifo[ws.fifo_count].slot := enter_slot;
+        ws.fifo_count := ws.fifo_count + 1;
+      endif;
     endif;
   endif;
 
   -- registered readies
   ch[ck].ready := !ch[ck].skid.valid;
-  ws.wready := ws.fifo_count > 0;
+  ws.wready := !ws.early.valid | ws.fifo_count > 0 & !ws.early.delayed;
   ch[ck].take_err := ch[ck].slot.valid & ch[ck].sl_count < SLICE
     & (!RULE_SLOT_WAITS | ch[ck].pending[ch[ck].slot.tag.id] = 0);
   ch[ck].take_ctl := ch[ck].sl_count < SLICE & !ch[ck].take_err;
@@ -524,7 +644,16 @@ begin
     p := (choice - 1) / (2 * NID);
     if CREDIT_MASTER & ch[ck].credits[p] = 0 then return false; endif;
   endif;
-  if wbeat & !(ck = WRITE & ws.wready & ws.mw_count > 0) then return false; endif;
+  if wbeat then
+    if ck != WRITE | !ws.wready then return false; endif;
+    if ws.mw_count = 0 then
+      if choice = 0 then
+        if ws.ahead | ch[ck].sent = budget then return false; endif;
+      elsif ws.ahead & (choice - 1) % 2 = 0 then
+        return false;
+      endif;
+    endif;
+  endif;
   if ctl_take & ch[ck].oq_count = 0 then return false; endif;
   if wtake then
     if ck != WRITE | ws.wq_count = 0 then return false; endif;
@@ -608,7 +737,9 @@ begin
   reset_chan(WRITE);
   undefine ws;
   ws.fifo_count := 0;
-  ws.wready := false;
+  ws.wready := true;
+  ws.early.valid := false;
+  ws.ahead := false;
   ws.mw_count := 0;
   ws.wq_count := 0;
   parity := false;
