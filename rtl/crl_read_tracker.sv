@@ -66,6 +66,9 @@ module crl_read_tracker
   localparam int unsigned HALVES = GROUP / HALF;
   localparam int unsigned COMPARE_W = (COUNT_W > UNMET_SUM_W) ? COUNT_W : UNMET_SUM_W;
   localparam int unsigned SOURCES = LOOKUPS - BANK_LOOKUPS + 1;
+  localparam int unsigned MEMBER_COPIES = (GROUPS < 4) ? GROUPS : 4;
+  localparam int unsigned COPY_GROUPS = GROUPS / MEMBER_COPIES;
+  localparam int unsigned COPY_SHIFT = GROUP_SHIFT + $clog2(COPY_GROUPS);
 
   typedef logic [ENTRIES-1:0] entry_mask_t;
 
@@ -177,6 +180,8 @@ module crl_read_tracker
   part_t                          part_r        [ENTRIES];
   logic         [      LEN_W-1:0] beats_r       [ENTRIES];
   tracker_idx_t                   prev_r        [ENTRIES];
+  tracker_idx_t                   prev_now      [ENTRIES];
+  tracker_idx_t                   new_prev_r;
 
   // Allocation limits
   logic         [    COUNT_W-1:0] held_r        [  PARTS];
@@ -282,29 +287,37 @@ module crl_read_tracker
   // head from the bypass hand-over a cycle later. The tail is searched whether or not a read
   // is allocated, because the allocation comes late from the AR handshake and should meet
   // the search only at its last gate.
+  // The head bit of the new read is decided from the tail search alone, as if the tail did
+  // not issue. A tail that issues its last beat in the same cycle sets tail_issued_r, which
+  // makes the new read a head one cycle later, so the issue pick stays off new_head_r.
   entry_mask_t tail_hit;
   entry_mask_t tail_link;
   logic        alloc_link;
+  logic        tail_issue;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       tail_hit[e] = valid_r[e] && !issued_now[e] && !linked_r[e] && (id_r[e] == i_alloc.id);
     end
     tail_link  = tail_hit & ~issued_onehot;
-    alloc_link = tail_link != '0;
+    alloc_link = tail_hit != '0;
+    tail_issue = (tail_hit & issued_onehot) != '0;
   end
 
   // Head hand-over
   // A finished head hands the head to the read linked behind it, whose index it keeps in
-  // next_r. The pick selects that index with its one-hot mask, and the index is decoded and
-  // registered, while the hand-over itself loads one register per group of eight entries. The
-  // hand-over is then applied a cycle late through head_now like the bypass below, so neither
-  // the issue index nor the late hand-over decision fans out to 128 entries.
-  tracker_idx_t              next_r           [ENTRIES];
+  // next_r. The pick selects that index with its one-hot mask. The hand-over loads one
+  // register per group of eight entries, set for the group of the index, and the place within
+  // the group is decoded into a one-hot register of eight bits. That register is kept in four
+  // copies, each set only for its own quarter of the groups, so that no copy drives more than
+  // four groups at the start of the issue path. The hand-over is then applied a cycle late
+  // through head_now like the bypass below, so neither the issue index nor the late hand-over
+  // decision fans out to 128 entries.
+  tracker_idx_t              next_r           [      ENTRIES];
   tracker_idx_t              issue_next;
   logic                      issue_hands_over;
   tracker_idx_t              tail_index;
-  entry_mask_t               issue_next_r;
+  logic         [ GROUP-1:0] issue_member_r   [MEMBER_COPIES];
   logic         [GROUPS-1:0] issue_head_r;
 
   always_comb begin
@@ -316,10 +329,11 @@ module crl_read_tracker
     tail_index = index_of(tail_hit);
   end
 
-  // A tail that is issued or bypassed in this cycle is not linked, and its next_r is unused
+  // The tail's next_r is written whether or not a read is allocated, because it is read only
+  // once the tail is linked. A tail that is issued in this cycle is not linked.
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
-      if (i_alloc_valid && tail_hit[e]) next_r[e] <= o_free_index;
+      if (tail_hit[e]) next_r[e] <= o_free_index;
     end
   end
 
@@ -334,7 +348,10 @@ module crl_read_tracker
   end
 
   always_ff @(posedge i_clk) begin
-    issue_next_r <= entry_mask_t'(1) << issue_next;
+    for (int c = 0; c < MEMBER_COPIES; c++) begin
+      issue_member_r[c] <= ((issue_next >> COPY_SHIFT) == tracker_idx_t'(c)) ?
+          GROUP'(1) << GROUP_SHIFT'(issue_next) : '0;
+    end
   end
 
   // Bypass and new head, applied a cycle late
@@ -355,6 +372,7 @@ module crl_read_tracker
   logic        [ GROUPS-1:0] bypass_issued_r;
   logic        [ GROUPS-1:0] bypass_head_r       [SOURCES];
   logic        [ GROUPS-1:0] new_head_r;
+  logic        [ GROUPS-1:0] tail_issued_r;
   logic        [ GROUPS-1:0] data_group;
   logic        [ GROUPS-1:0] free_group;
   entry_mask_t               lookup_pass         [LOOKUPS];
@@ -370,9 +388,11 @@ module crl_read_tracker
       for (int k = 0; k < SOURCES; k++) begin
         bypass_head[e] |= bypass_head_r[k][e/GROUP] && bypass_next_r[k][e];
       end
-      head_now[e] = head_r[e] || bypass_head[e] || (new_head_r[e/GROUP] && new_entry_r[e]) ||
-          (issue_head_r[e/GROUP] && issue_next_r[e]);
+      head_now[e] = head_r[e] || bypass_head[e] ||
+          ((new_head_r[e/GROUP] || tail_issued_r[e/GROUP]) && new_entry_r[e]) ||
+          (issue_head_r[e/GROUP] && issue_member_r[e/GROUP/COPY_GROUPS][e%GROUP]);
       issued_now[e] = issued_r[e] || (bypass_issued_r[e/GROUP] && bypass_entry_r[e]);
+      prev_now[e] = new_entry_r[e] ? new_prev_r : prev_r[e];
     end
   end
 
@@ -388,7 +408,7 @@ module crl_read_tracker
   always_comb begin
     for (int k = 0; k < LOOKUPS; k++) begin
       for (int e = 0; e < ENTRIES; e++) begin
-        lookup_pass[k][e] = valid_r[e] && !head_now[e] && (prev_r[e] == i_lookup_index[k]);
+        lookup_pass[k][e] = valid_r[e] && !head_now[e] && (prev_now[e] == i_lookup_index[k]);
       end
       tail_lookup[k] = (tail_hit & lookup_onehot[k]) != '0;
     end
@@ -410,10 +430,12 @@ module crl_read_tracker
     if (!i_rst_n) begin
       bypass_issued_r <= '0;
       new_head_r      <= '0;
+      tail_issued_r   <= '0;
       for (int k = 0; k < SOURCES; k++) bypass_head_r[k] <= '0;
     end else begin
       bypass_issued_r <= i_data_bypass ? data_group : '0;
       new_head_r <= (i_alloc_valid && (!alloc_link || alloc_behind_bypass)) ? free_group : '0;
+      tail_issued_r <= (i_alloc_valid && tail_issue) ? free_group : '0;
       for (int k = 0; k < SOURCES; k++) begin
         for (int g = 0; g < GROUPS; g++) begin
           bypass_head_r[k][g] <= source_bypass[k] && (source_pass[k][g*GROUP+:GROUP] != '0);
@@ -465,15 +487,21 @@ module crl_read_tracker
   end
 
   // Entry payload
+  // The lowest free entry takes the fields in every cycle, taken or not, so that the late
+  // allocation reaches only the control bits. Nothing reads the payload of a free entry.
+  // The tail index is registered once and written into prev_r a cycle later, with prev_now
+  // showing it meanwhile. Loaded by every entry, the index would otherwise slow the tail
+  // search that synthesis shares with it and that the new head bit waits for.
   always_ff @(posedge i_clk) begin
+    new_prev_r <= tail_index;
     for (int e = 0; e < ENTRIES; e++) begin
-      if (alloc_onehot[e]) begin
+      if (free_onehot[e]) begin
         id_r[e]    <= i_alloc.id;
         part_r[e]  <= i_alloc.part;
         beats_r[e] <= i_alloc.error ? i_alloc.len : '0;
       end
+      if (new_entry_r[e]) prev_r[e] <= new_prev_r;
       if (issue_going[e] && !last_r[e]) beats_r[e] <= beats_r[e] - 1'b1;
-      if (alloc_onehot[e]) prev_r[e] <= tail_index;
     end
   end
 
@@ -490,9 +518,7 @@ module crl_read_tracker
   logic [      PARTS-1:0] held_at_most;
   logic [    COUNT_W-1:0] held_nxt        [PARTS];
   logic [    COUNT_W-1:0] free_count_nxt;
-  logic [UNMET_SUM_W-1:0] unmet_sum_nxt;
-  logic                   unmet_down;
-  logic                   unmet_up;
+  logic [UNMET_SUM_W-1:0] unmet_sum_if    [    2];
   logic                   free_up;
   logic                   free_down;
   logic [            4:0] free_beyond;
@@ -552,12 +578,10 @@ module crl_read_tracker
       alloc_part[p]   = i_alloc_valid && (i_alloc.part == part_t'(p));
       release_part[p] = i_free_valid && (i_free_part == part_t'(p));
     end
-    part_up    = alloc_part & ~release_part;
-    part_down  = release_part & ~alloc_part;
-    unmet_down = (part_up & held_below) != '0;
-    unmet_up   = (part_down & held_at_most) != '0;
-    free_up    = i_free_valid && !i_alloc_valid;
-    free_down  = i_alloc_valid && !i_free_valid;
+    part_up   = alloc_part & ~release_part;
+    part_down = release_part & ~alloc_part;
+    free_up   = i_free_valid && !i_alloc_valid;
+    free_down = i_alloc_valid && !i_free_valid;
 
     for (int p = 0; p < PARTS; p++) begin
       if (part_up[p]) held_nxt[p] = held_up[p];
@@ -568,10 +592,6 @@ module crl_read_tracker
     if (free_up) free_count_nxt = free_count_up;
     else if (free_down) free_count_nxt = free_count_down;
     else free_count_nxt = free_count_r;
-
-    if (unmet_up && !unmet_down) unmet_sum_nxt = unmet_sum_up;
-    else if (unmet_down && !unmet_up) unmet_sum_nxt = unmet_sum_down;
-    else unmet_sum_nxt = unmet_sum_r;
   end
 
   // The allocation comes last, from the AR user bits through the acceptance, so the flags are
@@ -587,6 +607,11 @@ module crl_read_tracker
       unmet_up_if[taken] = (part_down_if[taken] & held_at_most) != '0;
       free_up_if[taken] = i_free_valid && (taken == 0);
       free_down_if[taken] = (taken == 1) && !i_free_valid;
+
+      // Unmet sum after the cycle
+      if (unmet_up_if[taken] && !unmet_down_if[taken]) unmet_sum_if[taken] = unmet_sum_up;
+      else if (unmet_down_if[taken] && !unmet_up_if[taken]) unmet_sum_if[taken] = unmet_sum_down;
+      else unmet_sum_if[taken] = unmet_sum_r;
 
       // Free entries left after the cycle, and the free count step net of the unmet sum step
       free_left_if[taken] = free_up_if[taken] ||
@@ -613,7 +638,7 @@ module crl_read_tracker
       for (int p = 0; p < PARTS; p++) held_r[p] <= '0;
     end else begin
       free_count_r <= free_count_nxt;
-      unmet_sum_r  <= unmet_sum_nxt;
+      unmet_sum_r  <= i_alloc_valid ? unmet_sum_if[1] : unmet_sum_if[0];
       for (int p = 0; p < PARTS; p++) begin
         held_r[p]    <= held_nxt[p];
         part_ok_r[p] <= i_alloc_valid ? part_ok_if[1][p] : part_ok_if[0][p];
@@ -634,7 +659,7 @@ module crl_read_tracker
   logic         [UNMET_SUM_W-1:0] unmet_sum_check;
   logic         [      PARTS-1:0] part_ok_check;
 
-  // Successors found from prev_r, and beat count of the picked entry, kept for the checks only
+  // Successors found from prev_now, and beat count of the picked entry, kept for the checks only
   entry_mask_t                    issue_pass;
   logic         [      LEN_W-1:0] issue_beats;
 
@@ -643,7 +668,7 @@ module crl_read_tracker
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      issue_pass[e] = valid_r[e] && !head_now[e] && (prev_r[e] == o_issue_index);
+      issue_pass[e] = valid_r[e] && !head_now[e] && (prev_now[e] == o_issue_index);
     end
   end
 
@@ -659,7 +684,7 @@ module crl_read_tracker
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      data_pass[e] = valid_r[e] && !head_now[e] && (prev_r[e] == i_data_tracker);
+      data_pass[e] = valid_r[e] && !head_now[e] && (prev_now[e] == i_data_tracker);
     end
     tail_data   = (tail_hit & data_onehot) != '0;
     bypass_next = data_pass | (tail_data ? alloc_onehot : '0);
@@ -679,7 +704,7 @@ module crl_read_tracker
 
   assign pass_onehot = issue_hands_over ? issue_pass : '0;
   assign next_head_check = (head_now & ~alloc_onehot) | pass_onehot |
-      (alloc_link ? '0 : alloc_onehot) | (i_data_bypass ? bypass_next : '0);
+      ((tail_link != '0) ? '0 : alloc_onehot) | (i_data_bypass ? bypass_next : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) alloc_count_r <= '0;

@@ -21,15 +21,15 @@ Tracker entries and ID chains
 
 Ingress allocates an entry when it accepts a read. It takes the entry at ``o_free_index`` (the lowest free one, found from the registered valid bits) and passes the ID, partition, error flag and AxLEN. When an older read with the same ID is still waiting to issue, the new entry links behind it. Otherwise the new entry is the head of its chain.
 
-A new read finds the tail of its chain by comparing its ID with every valid entry that has neither issued nor been linked. At most one entry matches, so the match is used as a one-hot mask and never encoded to an index. The search runs in every cycle whether or not a read is allocated, so the allocation, which comes late from the AR handshake, meets it only at the last gates. If that tail issues its last beat in the same cycle, the new read becomes a head at once. If the tail takes the bypass in that cycle, the new read still links behind it and takes the head from the bypass hand-over described below.
+A new read finds the tail of its chain by comparing its ID with every valid entry that has neither issued nor been linked. At most one entry matches, so the match is used as a one-hot mask and never encoded to an index. The search runs in every cycle whether or not a read is allocated, so the allocation, which comes late from the AR handshake, meets it only at the last gates. If that tail issues its last beat in the same cycle, the new read becomes a head at once. The head bit of the new read is decided from the search alone, though, because the issue pick is too late in the cycle to reach it. A tail found in the search stops the new head bit, and a second group register (``tail_issued_r``) records that the tail issued in the same cycle and makes the new read a head through ``head_now`` in the next cycle, so readers see no difference. If the tail takes the bypass in that cycle, the new read still links behind it and takes the head from the bypass hand-over described below.
 
 Only a chain head may issue. We hand the head on when the last beat of the old head has been issued into the R path, not when RREADY takes it, because the path after issue is in order. A chain of buffered hits on one ID therefore leaves at one beat per cycle.
 
-An entry keeps the index of the read linked behind it (``next_r``) and the index of the read it follows (``prev_r``). When a head issues its last beat, the one-hot pick selects its ``next_r``, which is decoded and registered, so the issue index never fans out to 128 compares. A bypass has no one-hot pick in time, so for a bypass every entry compares its ``prev_r`` with the tracker index of the line of every source instead. Both hand-overs are applied a cycle late in the same way, with one register per group of eight entries (see below), so the hand-over decision does not wait for a fan-out to 128 head bits. The issue updates (``issued_r``, ``last_r``, ``beats_r``) are taken per entry from the one-hot pick, so no flag of the picked entry is reduced before they are written.
+An entry keeps the index of the read linked behind it (``next_r``) and the index of the read it follows (``prev_r``). When a head issues its last beat, the one-hot pick selects its ``next_r``. Its group sets one of the group registers, and its place in the group is decoded into a one-hot register of eight bits, so neither the issue index nor a 128-way decoder sits at the end of the issue path. That register is kept in four copies, each set only for its own quarter of the groups, so that no copy drives more than four groups at the start of the next issue path. A bypass has no one-hot pick in time, so for a bypass every entry compares its ``prev_r`` with the tracker index of the line of every source instead. Both hand-overs are applied a cycle late in the same way, with one register per group of eight entries (see below), so the hand-over decision does not wait for a fan-out to 128 head bits. The issue updates (``issued_r``, ``last_r``, ``beats_r``) are taken per entry from the one-hot pick, so no flag of the picked entry is reduced before they are written.
 
 The bypass decision and the link of a new read are settled late in the cycle, too late to reach the head and issued bits of all 128 entries through a fan-out tree. We therefore apply them a cycle late. The entry of the offered line, the successor mask of the line of every source (see Read data) and the lowest free entry are registered in every cycle without waiting for the decision. The successor masks of the four bank lines are merged by the bank pick, which comes earlier than the decision. The decision loads one register per group of eight entries for each source, set for the groups that its successor mask touches, so it only gates 16 register inputs per source and never selects among the 128-bit masks. The new read's head bit also loads one register per group. A new read that links behind a tail taking the bypass in the same cycle gets its head through that register, as if it had found no tail. In the next cycle ``head_now`` and ``issued_now`` merge these registers into ``head_r`` and ``issued_r``, and every reader (issue pick, hand-over compares, chain tail and head lookup) uses the merged bits, so the behaviour is that of an immediate update. The merged bits are written back into ``head_r`` and ``issued_r`` at the end of that cycle.
 
-The allocation limits below are also registered ahead. Because the allocation and the release come late in the cycle, every count and compare is worked out for each step it can take (up, down or none, and a net step of -2 to +2 for the free count against the unmet sum), and the events only select among the results. The allocation comes last, from the AR user bits through the ingress acceptance, so the flags are worked out for both of its values and the allocation only selects one of the two.
+The allocation limits below are also registered ahead. Because the allocation and the release come late in the cycle, every count and compare is worked out for each step it can take (up, down or none, and a net step of -2 to +2 for the free count against the unmet sum), and the events only select among the results. The allocation comes last, from the AR user bits through the ingress acceptance, so the flags and the unmet sum are worked out for both of its values and the allocation only selects one of the two. For the same reason the lowest free entry takes the ID, partition and beat count of the offered read in every cycle, whether or not it is allocated, and the allocation only reaches the control bits. A tail likewise takes the free index into ``next_r`` in every cycle, since ``next_r`` is read only once the entry is linked. The index of the tail found for a new read is registered once (``new_prev_r``) and written into the entry's ``prev_r`` a cycle later, and ``prev_now`` shows it in that cycle. Written into all 128 entries at once, the index loaded the tail search that synthesis shares with the encoder and that the new head bit waits for.
 
 .. list-table:: Entry state
    :header-rows: 1
@@ -49,14 +49,18 @@ The allocation limits below are also registered ahead. Because the allocation an
      - Last beat has entered the R path, so the entry has left its chain, not counting a bypass of the previous cycle
    * - ``bypass_issued_r``, ``bypass_entry_r``
      - A bypass was taken in the previous cycle (one copy per group of eight entries), and its entry
-   * - ``issue_head_r``, ``issue_next_r``
-     - The group of the entry that takes over the head of a read whose last beat issued in the previous cycle, and that entry
+   * - ``issue_head_r``, ``issue_member_r``
+     - The group of the entry that takes over the head of a read whose last beat issued in the previous cycle, and the entry's place in the group (one copy per quarter of the groups)
    * - ``bypass_head_r``, ``bypass_next_r``
      - Per source, the groups of the entry that takes over the head of a line bypassed in the previous cycle, and the successor mask of the source's line
    * - ``new_head_r``, ``new_entry_r``
      - The read allocated in the previous cycle heads its chain (one copy per group), and the entry it took
+   * - ``tail_issued_r``
+     - The tail that the read allocated in the previous cycle found issued its last beat in that cycle (one copy per group)
    * - ``linked_r``, ``next_r``, ``prev_r``
-     - A younger read of the same ID follows, its index, and the index of the read this one follows
+     - A younger read of the same ID follows, its index, and the index of the read this one follows, not counting an allocation of the previous cycle
+   * - ``new_prev_r``
+     - The index of the tail that the read allocated in the previous cycle follows, shown through ``prev_now`` until it is in ``prev_r``
    * - ``beats_r``, ``last_r``
      - Beats still to issue after the current one (error bursts only), and whether that count is zero
 

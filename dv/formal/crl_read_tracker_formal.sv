@@ -292,7 +292,7 @@ module crl_read_tracker_formal
             && BEATS_W'(u_dut.beats_r[e]) == beats_r[e] - 1'b1
             && u_dut.head_now[e] == (older_r[e] == '0)
             && u_dut.linked_r[e] == younger_found[e]
-            && (older_r[e] == '0 || INDEX_W'(u_dut.prev_r[e]) == older_index[e]);
+            && (older_r[e] == '0 || INDEX_W'(u_dut.prev_now[e]) == older_index[e]);
       end
       for (int f = 0; f < ENTRIES; f++) begin
         if (older_r[e][f]) begin
