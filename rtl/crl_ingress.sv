@@ -110,6 +110,7 @@ module crl_ingress
   logic          [     ENTRIES-1:0]              valid;
   logic          [     ENTRIES-1:0]              alloc;
   logic          [     ENTRIES-1:0]              eligible;
+  logic          [     ENTRIES-1:0][  PARTS-1:0] part_eligible;
   logic          [     ENTRIES-1:0][  PARTS-1:0] part_onehot;
   logic          [     ENTRIES-1:0][ENTRIES-1:0] older;
   logic          [     ENTRIES-1:0][  PARTS-1:0] entry_part;
@@ -198,6 +199,7 @@ module crl_ingress
       .i_wdata_entry       (wdata_entry),
       .i_wdata_strb        (i_s_wstrb),
       .o_eligible          (eligible),
+      .o_part_eligible     (part_eligible),
       .o_part_onehot       (part_onehot),
       .o_older             (older),
       .o_entry_part        (entry_part),
@@ -234,6 +236,7 @@ module crl_ingress
       .i_rst_n           (i_rst_n),
       .i_weight          (i_config.weight),
       .i_eligible        (eligible),
+      .i_part_eligible   (part_eligible),
       .i_part_onehot     (entry_part),
       .i_older_same      (entry_older_same),
       .i_op              (entry_op),

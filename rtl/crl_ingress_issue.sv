@@ -16,6 +16,7 @@ module crl_ingress_issue
 
     // Table entries
     input logic      [ENTRIES-1:0]              i_eligible,
+    input logic      [ENTRIES-1:0][  PARTS-1:0] i_part_eligible,
     input logic      [ENTRIES-1:0][  PARTS-1:0] i_part_onehot,
     input logic      [ENTRIES-1:0][ENTRIES-1:0] i_older_same,
     input issue_op_t [ENTRIES-1:0]              i_op,
@@ -37,7 +38,7 @@ module crl_ingress_issue
     output issue_op_t o_issue_op
 );
 
-  logic      [  PARTS-1:0][ENTRIES-1:0] part_members;
+  logic      [  PARTS-1:0][ENTRIES-1:0] part_eligible;
   logic      [  PARTS-1:0]              part_request;
   logic      [  PARTS-1:0]              part_grant;
   logic      [ENTRIES-1:0]              part_oldest;
@@ -50,14 +51,13 @@ module crl_ingress_issue
   logic                                 issue_valid_r;
   issue_op_t                            issue_op_r;
 
-  // Eligible entries of each partition, through the one-hot partition copy
+  // Eligible entries of each partition, from the partition copy of the eligible bits
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
       for (int i = 0; i < ENTRIES; i++) begin
-        part_members[p][i] = i_part_onehot[i][p];
+        part_eligible[p][i] = i_part_eligible[i][p];
       end
-      part_request[p] = ((i_eligible & part_members[p]) != '0) ||
-          (i_stage_eligible && i_stage_part[p]);
+      part_request[p] = (part_eligible[p] != '0) || (i_stage_eligible && i_stage_part[p]);
     end
   end
 

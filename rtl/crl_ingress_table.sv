@@ -42,6 +42,7 @@ module crl_ingress_table
 
     // Issue. A read in its first cycle is seen in the read stage register, apart from the entries.
     output logic      [ENTRIES-1:0]              o_eligible,
+    output logic      [ENTRIES-1:0][  PARTS-1:0] o_part_eligible,
     output logic      [ENTRIES-1:0][  PARTS-1:0] o_part_onehot,
     output logic      [ENTRIES-1:0][ENTRIES-1:0] o_older,
     output logic      [ENTRIES-1:0][  PARTS-1:0] o_entry_part,
@@ -211,6 +212,7 @@ module crl_ingress_table
   logic       [ENTRIES-1:0]              issuable_kept;
   logic       [ENTRIES-1:0]              eligible_r;
   logic       [ENTRIES-1:0]              eligible_nxt;
+  logic       [ENTRIES-1:0][  PARTS-1:0] part_eligible_r;
   logic                                  stage_eligible_r;
   logic                                  stage_eligible_nxt;
 
@@ -433,7 +435,11 @@ module crl_ingress_table
 
   assign stage_eligible_nxt = alloc_ar && !ar_line_any;
 
+  // The eligible bit is also registered in the column of the entry's partition, and the
+  // partition requests are taken from that copy. The age compare alone then reads eligible_r,
+  // which keeps the fan-out of both off the arbiter's path.
   assign o_eligible = eligible_r;
+  assign o_part_eligible = part_eligible_r;
   assign o_entry_part = part_onehot_r;
   assign o_entry_older_same = older_same_r;
   assign o_entry_op = op_r;
@@ -491,6 +497,7 @@ module crl_ingress_table
       dep_valid_r <= '0;
       issuable_r <= '0;
       eligible_r <= '0;
+      part_eligible_r <= '0;
       stage_eligible_r <= 1'b0;
       stage_onehot_r <= '0;
       stage_ar_r <= 1'b0;
@@ -512,6 +519,9 @@ module crl_ingress_table
       dep_valid_r <= dep_valid_nxt;
       issuable_r <= issuable_nxt;
       eligible_r <= eligible_nxt;
+      for (int i = 0; i < ENTRIES; i++) begin
+        part_eligible_r[i] <= eligible_nxt[i] ? part_onehot_nxt[i] : '0;
+      end
       stage_eligible_r <= stage_eligible_nxt;
       stage_onehot_r <= stage_onehot_nxt;
       stage_ar_r <= i_take_ar;
@@ -647,6 +657,11 @@ module crl_ingress_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (eligible_r & stage_onehot_r) == '0);
   a_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) eligible == (issuable_r & ~in_pipe_r));
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_part_eligible_checks
+    a_part_eligible :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        part_eligible_r[i] == (eligible_r[i] ? part_onehot_r[i] : '0));
+  end
   a_age_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) age_consistent == '1);
   a_dep_order :

@@ -79,7 +79,7 @@ Each entry holds the issue fields of its request (``issue_op_t``), a one-hot cop
    * - wait kind, wait index
      - The event a replayed entry sleeps on (WAIT_NONE when awake)
 
-An entry is eligible when it is valid, has its data, has no dependency, is not in the pipeline and is awake. The eligible bit of every entry is a register of its own, loaded from the next state together with the issue pick of the cycle, so the issue path starts from one register per entry. A second flag holds all of these but the pipeline bit.
+An entry is eligible when it is valid, has its data, has no dependency, is not in the pipeline and is awake. The eligible bit of every entry is a register of its own, loaded from the next state together with the issue pick of the cycle, so the issue path starts from one register per entry. A second flag holds all of these but the pipeline bit. The eligible bit is registered once more in the column of the entry's partition (``part_eligible_r``, 32 x 16 bits with at most one bit set in a row), and the partition requests are taken from that copy. The eligible register itself then only feeds the age compare, so neither register has to drive both the 16 partition requests and the 32 rows of the compare.
 
 The acceptance depends on the address channel inputs, which arrive late in the cycle, so it must not reach the hundreds of payload and age registers of every entry. The fields of the new entry (``issue_op_t``, the partition copy and its row of the partition age matrix) are therefore built for an AR and for an AW in every cycle and loaded into two stage registers, and the acceptance only loads a one-hot register that names the new entry and a bit that names its channel. In the next cycle the staged fields are written into the entry. The hazard compare, the partition counts, the capacity wakes and the write list for maintenance see the entry through a view that takes the staged fields for the entry named by the one-hot register. The issue works differently, as described under Issue, so that a read that enters in cycle c can still issue in cycle c+1 without the channel bit on its path. The row and column of the global age matrix only depend on the valid bits and are written directly. The staged row may still name an entry that was freed in the meantime, so the columns of free entries are cleared after the staged row is written.
 
@@ -112,14 +112,14 @@ A weighted round-robin arbiter picks one partition among those with an eligible 
 
 An entry is issued only in a cycle where ``i_grant`` is high. The chosen fields go into the issue register, so ``o_issue_valid`` and ``o_issue_op`` are valid for exactly one cycle, the cycle after the grant. The arbiter only advances when an entry is actually issued.
 
-The whole issue decision fits in the grant cycle. From the eligible registers it runs through the partition requests, the arbiter, the pick (the oldest eligible entry of a partition whose grant bit matches its one-hot copy) and a 33-way AND-OR of the entry fields into the issue register. The arbiter holds its current partition one-hot and finds the first requester above it and the first requester overall side by side with flat priority masks, so it contains no adder or decoder on the request path and the wrap only selects between the two.
+The whole issue decision fits in the grant cycle. From the partition copy of the eligible registers it runs through the partition requests, the arbiter, the pick (the oldest eligible entry of a partition whose grant bit matches its one-hot copy) and a 33-way AND-OR of the entry fields into the issue register. The arbiter holds its current partition one-hot and finds the first requester above it and the first requester overall side by side with flat priority masks, so it contains no adder or decoder on the request path and the wrap only selects between the two.
 
 The 33rd candidate is a read that entered the table in the cycle before, whose fields are still in the stage register. Only a read can be eligible in that cycle, because a write waits for its data, so the issue takes the fields, the partition copy and the age row from the read's stage register and never looks at the channel bit. The eligible bit of such a read is held in a register of its own, apart from the entry bits, and the candidate is younger than every entry. The issue therefore reads only entry and stage registers, with no per-entry mux between the stage and the entry fields in front of the arbiter. For example, a read that enters entry 5 in cycle 10 is picked in cycle 11 from the read stage register, and from cycle 12 on its fields come from entry 5.
 
 T3 results and replay
 ~~~~~~~~~~~~~~~~~~~~~
 
-The T3 result arrives on ``i_result_valid`` and ``i_result`` four cycles after ``o_issue_valid``. We register it, together with every wake vector of the same cycle, and apply both one cycle later. This keeps the late T3 outputs away from the wake and age logic, and it gives the rule that a wake event in the cycle of a replay also applies to that replay for free. The wait unit takes the replayed entry, wait kind and index from registers of its own, loaded only in cycles with a result, so they are not merged with the result register that the table decodes for its entries. An entry that replays with WAIT_NONE in cycle c can issue again in cycle c + 2.
+The T3 result arrives on ``i_result_valid`` and ``i_result`` three cycles after ``o_issue_valid``, which is the op's T0 cycle, and so four cycles after the grant. For example, an entry picked in grant cycle 10 is at T0 in cycle 11 and its result arrives in cycle 14. We register it, together with every wake vector of the same cycle, and apply both one cycle later. This keeps the late T3 outputs away from the wake and age logic, and it gives the rule that a wake event in the cycle of a replay also applies to that replay for free. The wait unit takes the replayed entry, wait kind and index from registers of its own, loaded only in cycles with a result, so they are not merged with the result register that the table decodes for its entries. An entry that replays with WAIT_NONE in cycle c can issue again in cycle c + 2.
 
 A done result frees the entry, returns it to its partition's count and clears the dependency of the entry that waits for it. A replay clears the in-pipeline bit and puts the entry to sleep on the named event:
 
@@ -160,7 +160,7 @@ The modules carry concurrent assertions for the invariants that the rest of the 
 * The partition counts add up to the number of valid entries, a new entry never lands on a valid one or in a partition that may not take it, and the spare count equals the free entries minus the empty partitions (which also means it never goes below zero).
 * The one-hot partition copy of every valid entry matches its partition field.
 * At most one entry of a line has the tail bit, and every dependency names a valid, older entry of the same line.
-* The eligible register matches the state bits it is made from, and a picked entry is eligible. A staged candidate is a read, and its entry's own eligible bit is clear.
+* The eligible register matches the state bits it is made from, its partition copy matches the eligible bit and the partition copy of the entry, and a picked entry is eligible. A staged candidate is a read, and its entry's own eligible bit is clear.
 * Every T3 result names a valid entry that is in the pipeline, and a done entry has no dependency. A free entry is never asleep, so a new entry starts awake without a wake term of its own.
 * The issue register is loaded only after a grant, and a write data read names an issued entry whose data has arrived.
 * B is held stable while BREADY is low, and WLAST matches the last beat of each burst.
