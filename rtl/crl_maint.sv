@@ -88,6 +88,7 @@ module crl_maint
   logic                             first_r;
   logic                             first_nxt;
   logic                             last_set;
+  set_t                             following_set;
 
   // Record upkeep and waits between visits
   way_mask_t                        dropped;
@@ -112,24 +113,20 @@ module crl_maint
   logic         [     SETTLE_W-1:0] settle_r;
   logic         [     SETTLE_W-1:0] settle_nxt;
 
-  // Next state for each outcome of the op in flight
-  localparam int unsigned OUTCOMES = 3;
-  localparam logic [1:0] OUTCOME_NONE = 2'd0;
-  localparam logic [1:0] OUTCOME_REPLAYED = 2'd1;
-  localparam logic [1:0] OUTCOME_DECIDED = 2'd2;
+  // Visit results for each report of the op in flight
+  localparam int unsigned REPORTS = 2;
+  localparam int unsigned REPORT_REPLAYED = 0;
+  localparam int unsigned REPORT_DECIDED = 1;
 
-  logic      [              1:0] outcome;
-  state_e                        state_if        [OUTCOMES];
-  set_t                          set_if          [OUTCOMES];
-  way_mask_t                     ways_if         [OUTCOMES];
-  logic      [     OUTCOMES-1:0] first_if;
-  way_mask_t                     fill_wait_if    [OUTCOMES];
-  logic      [     OUTCOMES-1:0] wbb_wait_if;
-  logic      [TABLE_ENTRIES-1:0] write_pending_if[OUTCOMES];
-  logic      [     OUTCOMES-1:0] parked_wait_if;
-  logic      [  WBB_ENTRIES-1:0] wbb_pending_if  [OUTCOMES];
-  logic      [     SETTLE_W-1:0] settle_if       [OUTCOMES];
-  logic      [     OUTCOMES-1:0] set_done_if;
+  logic                     set_done;
+  state_e                   visit_state    [REPORTS];
+  set_t                     visit_set      [REPORTS];
+  way_mask_t                visit_ways     [REPORTS];
+  logic      [ REPORTS-1:0] visit_first;
+  way_mask_t                visit_fill_wait[REPORTS];
+  logic      [ REPORTS-1:0] visit_wbb_wait;
+  logic      [SETTLE_W-1:0] visit_settle   [REPORTS];
+  logic      [ REPORTS-1:0] visit_set_done;
 
   // Final outcomes reported by T3
   assign result_done = i_result_valid && i_result.done ? TABLE_ENTRIES'(1) << i_result.entry : '0;
@@ -170,144 +167,170 @@ module crl_maint
     fill_busy_r <= fill_busy;
   end
 
+  // Set after the walked one
+  assign following_set = set_r + 1'b1;
+
   // Next state
-  // The op's report comes late from T3, so the next state is worked out for no report, a
-  // replayed op and a decided op, and the report only selects one of the three.
+  // The op's report comes late from T3, and it only changes the fields of a visit. Everything
+  // else is worked out once, without the report, and for a visit the fields are also worked
+  // out for a replayed and a decided op, so the report only selects at the end.
   always_comb begin
-    for (int k = 0; k < OUTCOMES; k++) begin
-      state_if[k] = state_r;
-      set_if[k] = set_r;
-      ways_if[k] = ways_kept;
-      first_if[k] = first_r;
-      fill_wait_if[k] = fill_wait_r & fill_busy_r & ways_kept;
-      wbb_wait_if[k] = wbb_wait_r;
-      write_pending_if[k] = write_pending_r & ~result_done;
-      parked_wait_if[k] = parked_wait_r;
-      wbb_pending_if[k] = wbb_pending_r & wbb_busy;
-      settle_if[k] = settle_r;
-      set_done_if[k] = 1'b0;
+    state_nxt = state_r;
+    set_nxt = set_r;
+    ways_nxt = ways_kept;
+    first_nxt = first_r;
+    fill_wait_nxt = fill_wait_r & fill_busy_r & ways_kept;
+    wbb_wait_nxt = wbb_wait_r;
+    write_pending_nxt = write_pending_r & ~result_done;
+    parked_wait_nxt = parked_wait_r;
+    wbb_pending_nxt = wbb_pending_r & wbb_busy;
+    settle_nxt = settle_r;
+    set_done = 1'b0;
 
-      unique case (state_r)
-        STATE_IDLE: begin
-          if (i_start) begin
-            state_if[k] = STATE_GATE;
-            write_pending_if[k] = i_write_entries & ~result_done;
-            parked_wait_if[k] = i_write_parked;
-            first_if[k] = 1'b1;
-            fill_wait_if[k] = '0;
-            wbb_wait_if[k] = 1'b0;
-            if (i_scope == SCOPE_LINE) begin
-              set_if[k]  = set_t'(i_set[SET_W-1:0]);
-              ways_if[k] = WAYS'(1) << i_way;
-            end else begin
-              set_if[k]  = '0;
-              ways_if[k] = '1;
-            end
-          end
-        end
-
-        // A write parked in the AW skid register at the start was accepted before the command.
-        // It enters the table in the cycle its parked flag falls, and we add every write the
-        // table holds then, which can only be more than needed.
-        STATE_GATE: begin
-          if (parked_wait_r && !i_write_parked) begin
-            parked_wait_if[k]   = 1'b0;
-            write_pending_if[k] = write_pending_if[k] | (i_write_entries & ~result_done);
-          end
-          if (write_pending_r == '0 && !parked_wait_r) begin
-            state_if[k] = STATE_ISSUE;
-          end
-        end
-
-        STATE_ISSUE: begin
-          if (i_maint_grant) begin
-            state_if[k] = STATE_VISIT;
-          end
-        end
-
-        // A replayed op goes again with the ways still recorded. A decided one leaves the record.
-        STATE_VISIT: begin
-          if (2'(k) != OUTCOME_NONE) begin
-            if (2'(k) == OUTCOME_REPLAYED) begin
-              set_done_if[k] = ways_kept == '0;
-              state_if[k] = STATE_ISSUE;
-            end else begin
-              set_done_if[k] = recorded == '0;
-              first_if[k] = 1'b0;
-              ways_if[k] = recorded;
-              fill_wait_if[k] = i_maint_report.pending & recorded;
-              wbb_wait_if[k] = i_maint_report.wbb_wait;
-              state_if[k] = STATE_WAIT;
-            end
-          end
-        end
-
-        // Wait for the recorded fills and the held WBB entry, or move on once no way is left
-        STATE_WAIT: begin
-          if (ways_kept == '0) begin
-            set_done_if[k] = 1'b1;
-          end else if (fill_wait_r == '0 && (!wbb_wait_r || i_walk_held)) begin
-            state_if[k] = STATE_ISSUE;
-            wbb_wait_if[k] = 1'b0;
-          end
-        end
-
-        // Entries busy in the last settle cycle make the snapshot
-        STATE_SETTLE: begin
-          wbb_pending_if[k] = wbb_busy;
-          if (settle_r == '0) begin
-            state_if[k] = STATE_DRAIN;
+    unique case (state_r)
+      STATE_IDLE: begin
+        if (i_start) begin
+          state_nxt = STATE_GATE;
+          write_pending_nxt = i_write_entries & ~result_done;
+          parked_wait_nxt = i_write_parked;
+          first_nxt = 1'b1;
+          fill_wait_nxt = '0;
+          wbb_wait_nxt = 1'b0;
+          if (i_scope == SCOPE_LINE) begin
+            set_nxt  = set_t'(i_set[SET_W-1:0]);
+            ways_nxt = WAYS'(1) << i_way;
           end else begin
-            settle_if[k] = settle_r - 1'b1;
+            set_nxt  = '0;
+            ways_nxt = '1;
           end
         end
+      end
 
-        STATE_DRAIN: begin
-          if (wbb_pending_r == '0) begin
-            state_if[k] = STATE_IDLE;
-          end
+      // A write parked in the AW skid register at the start was accepted before the command.
+      // It enters the table in the cycle its parked flag falls, and we add every write the
+      // table holds then, which can only be more than needed.
+      STATE_GATE: begin
+        if (parked_wait_r && !i_write_parked) begin
+          parked_wait_nxt   = 1'b0;
+          write_pending_nxt = write_pending_nxt | (i_write_entries & ~result_done);
         end
-
-        default: begin
-          state_if[k] = STATE_IDLE;
+        if (write_pending_r == '0 && !parked_wait_r) begin
+          state_nxt = STATE_ISSUE;
         end
-      endcase
+      end
 
-      // Next set, or the end of the walk
-      if (set_done_if[k]) begin
-        fill_wait_if[k] = '0;
-        wbb_wait_if[k]  = 1'b0;
-        if (last_set) begin
-          state_if[k]  = STATE_SETTLE;
-          settle_if[k] = SETTLE_W'(SETTLE_CYCLES - 1);
+      STATE_ISSUE: begin
+        if (i_maint_grant) begin
+          state_nxt = STATE_VISIT;
+        end
+      end
+
+      // Without a report the op stays in flight
+      STATE_VISIT: begin
+      end
+
+      // Wait for the recorded fills and the held WBB entry, or move on once no way is left
+      STATE_WAIT: begin
+        if (ways_kept == '0) begin
+          set_done = 1'b1;
+        end else if (fill_wait_r == '0 && (!wbb_wait_r || i_walk_held)) begin
+          state_nxt = STATE_ISSUE;
+          wbb_wait_nxt = 1'b0;
+        end
+      end
+
+      // Entries busy in the last settle cycle make the snapshot
+      STATE_SETTLE: begin
+        wbb_pending_nxt = wbb_busy;
+        if (settle_r == '0) begin
+          state_nxt = STATE_DRAIN;
         end else begin
-          state_if[k] = STATE_ISSUE;
-          set_if[k]   = set_r + 1'b1;
-          ways_if[k]  = '1;
-          first_if[k] = 1'b1;
+          settle_nxt = settle_r - 1'b1;
+        end
+      end
+
+      STATE_DRAIN: begin
+        if (wbb_pending_r == '0) begin
+          state_nxt = STATE_IDLE;
+        end
+      end
+
+      default: begin
+        state_nxt = STATE_IDLE;
+      end
+    endcase
+
+    // Next set, or the end of the walk
+    if (set_done) begin
+      fill_wait_nxt = '0;
+      wbb_wait_nxt  = 1'b0;
+      if (last_set) begin
+        state_nxt  = STATE_SETTLE;
+        settle_nxt = SETTLE_W'(SETTLE_CYCLES - 1);
+      end else begin
+        state_nxt = STATE_ISSUE;
+        set_nxt   = following_set;
+        ways_nxt  = '1;
+        first_nxt = 1'b1;
+      end
+    end
+
+    // A replayed op goes again with the ways still recorded. A decided one leaves the record.
+    for (int k = 0; k < REPORTS; k++) begin
+      visit_set[k] = set_r;
+      visit_settle[k] = settle_r;
+      if (k == REPORT_REPLAYED) begin
+        visit_set_done[k] = ways_kept == '0;
+        visit_state[k] = STATE_ISSUE;
+        visit_ways[k] = ways_kept;
+        visit_first[k] = first_r;
+        visit_fill_wait[k] = fill_wait_r & fill_busy_r & ways_kept;
+        visit_wbb_wait[k] = wbb_wait_r;
+      end else begin
+        visit_set_done[k] = recorded == '0;
+        visit_state[k] = STATE_WAIT;
+        visit_ways[k] = recorded;
+        visit_first[k] = 1'b0;
+        visit_fill_wait[k] = i_maint_report.pending & recorded;
+        visit_wbb_wait[k] = i_maint_report.wbb_wait;
+      end
+
+      if (visit_set_done[k]) begin
+        visit_fill_wait[k] = '0;
+        visit_wbb_wait[k]  = 1'b0;
+        if (last_set) begin
+          visit_state[k]  = STATE_SETTLE;
+          visit_settle[k] = SETTLE_W'(SETTLE_CYCLES - 1);
+        end else begin
+          visit_state[k] = STATE_ISSUE;
+          visit_set[k]   = following_set;
+          visit_ways[k]  = '1;
+          visit_first[k] = 1'b1;
         end
       end
     end
 
-    if (!i_maint_done_valid) begin
-      outcome = OUTCOME_NONE;
-    end else if (!i_maint_report.decided) begin
-      outcome = OUTCOME_REPLAYED;
-    end else begin
-      outcome = OUTCOME_DECIDED;
+    // The report of the op in flight selects a visit result. The start gate and the WBB
+    // snapshot do not depend on it.
+    if (state_r == STATE_VISIT && i_maint_done_valid) begin
+      if (i_maint_report.decided) begin
+        state_nxt     = visit_state[REPORT_DECIDED];
+        set_nxt       = visit_set[REPORT_DECIDED];
+        ways_nxt      = visit_ways[REPORT_DECIDED];
+        first_nxt     = visit_first[REPORT_DECIDED];
+        fill_wait_nxt = visit_fill_wait[REPORT_DECIDED];
+        wbb_wait_nxt  = visit_wbb_wait[REPORT_DECIDED];
+        settle_nxt    = visit_settle[REPORT_DECIDED];
+      end else begin
+        state_nxt     = visit_state[REPORT_REPLAYED];
+        set_nxt       = visit_set[REPORT_REPLAYED];
+        ways_nxt      = visit_ways[REPORT_REPLAYED];
+        first_nxt     = visit_first[REPORT_REPLAYED];
+        fill_wait_nxt = visit_fill_wait[REPORT_REPLAYED];
+        wbb_wait_nxt  = visit_wbb_wait[REPORT_REPLAYED];
+        settle_nxt    = visit_settle[REPORT_REPLAYED];
+      end
     end
-    state_nxt         = state_if[outcome];
-    set_nxt           = set_if[outcome];
-    ways_nxt          = ways_if[outcome];
-    first_nxt         = first_if[outcome];
-    fill_wait_nxt     = fill_wait_if[outcome];
-    wbb_wait_nxt      = wbb_wait_if[outcome];
-    settle_nxt        = settle_if[outcome];
-
-    // The start gate and the WBB snapshot do not depend on the report
-    write_pending_nxt = write_pending_if[OUTCOME_NONE];
-    parked_wait_nxt   = parked_wait_if[OUTCOME_NONE];
-    wbb_pending_nxt   = wbb_pending_if[OUTCOME_NONE];
   end
 
   // Control state

@@ -24,7 +24,7 @@ Record
 
 The first visit that reaches a decision sets the record of the set. The engine keeps the ways it left as the mask for later visits, and ``crl_tag_maint`` keeps the tags that the visit read for all 16 ways. A later visit takes a way only while it is valid and its tag still equals the recorded one, so a way holding another line drops out of the record at that visit. The engine also watches the tag writes from T4 (``i_tag_write``) and clears a recorded way as soon as a tag write of its set names it, whether from an allocation, the invalidation after a fill error or the walk's own invalidation. We clear on the write rather than wait for the compare, because a line can come back into the same way with the same tag (after an error fill, for example), and that line arrived after the visit.
 
-Replays do not count as visits here. A first visit that is replayed is sent again as a first visit and records the tags again, so the record always belongs to the visit that decided. A later visit that is replayed is sent again with the record as it stands. The report of a visit comes late in the cycle from T3, so the engine works out its next state for no report, a replayed op and a decided op, and the report only selects one of the three.
+Replays do not count as visits here. A first visit that is replayed is sent again as a first visit and records the tags again, so the record always belongs to the visit that decided. A later visit that is replayed is sent again with the record as it stands. The report of a visit comes late in the cycle from T3, but it only changes the fields of a visit: the state, the set, the record, the first-visit flag, the fill and WBB waits and the settle count. The engine works out its whole next state once without the report, and the visit fields again for a replayed and for a decided op, so the report only selects among the results in the last gates.
 
 Waits
 ^^^^^
