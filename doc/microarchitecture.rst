@@ -53,14 +53,15 @@ Units
      - ``crl_data_banks``
      - four one-port banks with in-order queues, read-modify-write, fill writes, victim reads
    * - write-back buffer
-     - ``crl_wbb``
+     - ``crl_wbb``, ``crl_wbb_entries``, ``crl_wbb_drain``, ``crl_wbb_read_queue``
      - dirty victims and no-allocate writes to memory, read hits, merges, overtakes
    * - responses
      - ``crl_responses``
      - 128-entry read tracker with per-ID chains, response buffer, R channel
    * - registers
-     - ``crl_regs``
-     - APB4 register file, configuration, counters, error status
+     - ``crl_regs``, ``crl_regs_config``, ``crl_regs_status``
+     - APB4 register file: the access decode and read mux, the configuration with its write
+       decode, and the counters with the error status
 
 The pages of each unit are in ``doc/units``.
 

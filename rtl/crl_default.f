@@ -1,5 +1,6 @@
 // Default build, every feature in
 crl_pkg.sv
+crl_regs_pkg.sv
 crl_ram_1p.sv
 crl_ram_1r1w.sv
 crl_reset_seen.sv
@@ -34,6 +35,8 @@ crl_wbb_read_queue.sv
 crl_wbb.sv
 crl_read_tracker.sv
 crl_responses.sv
+crl_regs_config.sv
+crl_regs_status.sv
 crl_regs.sv
 crl_maint.sv
 crl_feedback.sv

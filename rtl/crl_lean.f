@@ -4,6 +4,7 @@
 -GJOIN_EN=0
 -GFEEDBACK_EN=0
 crl_pkg.sv
+crl_regs_pkg.sv
 crl_ram_1p.sv
 crl_ram_1r1w.sv
 crl_reset_seen.sv
@@ -38,6 +39,8 @@ crl_wbb_read_queue.sv
 crl_wbb.sv
 crl_read_tracker.sv
 crl_responses.sv
+crl_regs_config.sv
+crl_regs_status.sv
 crl_regs.sv
 crl_maint.sv
 crl_feedback.sv

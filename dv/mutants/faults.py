@@ -50,6 +50,8 @@ UNITS = {
     "crl_responses": "responses",
     "crl_read_tracker": "responses",
     "crl_regs": "regs",
+    "crl_regs_config": "regs",
+    "crl_regs_status": "regs",
     "crl_feedback": "feedback",
     "crl_predictor": "predictor",
     "crl_llc_slice": "slice",

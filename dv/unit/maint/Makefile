@@ -10,6 +10,9 @@ SUMMARY := ^[0-9]+ passed, [0-9]+ failed$$
 RTL_DIR ?= $(ROOT)/rtl
 RTL_FILES := \
 	$(RTL_DIR)/crl_pkg.sv \
+	$(RTL_DIR)/crl_regs_pkg.sv \
+	$(RTL_DIR)/crl_regs_config.sv \
+	$(RTL_DIR)/crl_regs_status.sv \
 	$(RTL_DIR)/crl_regs.sv \
 	$(RTL_DIR)/crl_maint.sv
 TB_FILES := $(CURDIR)/tb_maint.sv
