@@ -28,6 +28,8 @@ module crl_mbr_budget
     input  logic   [PARTS-1:0] i_wr_waiting,
     input  logic               i_rd_room,
     input  logic               i_wr_room,
+    input  logic               i_rd_class_0_queued,
+    input  logic               i_wr_class_0_queued,
     output class_e [PARTS-1:0] o_class,
     output logic               o_rd_port_ok,
     output logic               o_wr_port_ok,
@@ -176,10 +178,11 @@ module crl_mbr_budget
     end
   end
 
-  // A class 0 head held only by a full output queue stops classes 1 and 2 on the other channel
-  // in the next cycle. A controller that shares its bandwidth between pending reads and writes
-  // would otherwise stay busy with their traffic and starve the class 0 partition. The hold
-  // is registered to keep the class 0 search out of the arbiter loop.
+  // A class 0 request waiting in one channel's output queue, or a class 0 head held only by a
+  // full output queue in the cycle before, stops classes 1 and 2 on the other channel. A
+  // controller that shares its bandwidth between the reads and writes it holds would otherwise
+  // stay busy with their traffic and starve the class 0 partition. The stall is registered to
+  // keep the class 0 search out of the arbiter loop.
   always_comb begin
     for (int part = 0; part < PARTS; part++) class_0[part] = o_class[part] == CLASS_0;
   end
@@ -197,8 +200,8 @@ module crl_mbr_budget
     end
   end
 
-  assign o_rd_port_ok = !i_enable || (port_level_ok && !rd_hold_r);
-  assign o_wr_port_ok = !i_enable || (port_level_ok && !wr_hold_r);
+  assign o_rd_port_ok = !i_enable || (port_level_ok && !rd_hold_r && !i_wr_class_0_queued);
+  assign o_wr_port_ok = !i_enable || (port_level_ok && !wr_hold_r && !i_rd_class_0_queued);
 
   // An eligible head held back by its budget. A head that lost to another partition of its
   // class is not counted.
@@ -267,6 +270,10 @@ module crl_mbr_budget
   a_port_ok_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_enable && port_level_r < 0 |-> !o_rd_port_ok && !o_wr_port_ok);
+
+  a_port_ok_queued_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enable && i_rd_class_0_queued |-> !o_wr_port_ok);
 
   a_port_ok_cross_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -17,7 +17,9 @@ module crl_mbr_downstream
     input  logic         [HASHES-1:0] i_ar_burst_hash,
     input  addr_fields_t              i_ar_fields,
     input  logic                      i_ar_burst,
+    input  logic                      i_ar_class_0,
     output logic                      o_ar_ready,
+    output logic                      o_ar_class_0_queued,
     output logic         [HASHES-1:0] o_rd_hash_blocked,
     output logic                      o_rd_slot_busy,
 
@@ -28,6 +30,8 @@ module crl_mbr_downstream
     input  logic         [HASHES-1:0] i_aw_burst_hash,
     input  addr_fields_t              i_aw_fields,
     input  logic                      i_aw_burst,
+    input  logic                      i_aw_class_0,
+    output logic                      o_aw_class_0_queued,
     input  logic                      i_wbeat_valid,
     input  write_beat_t               i_wbeat,
     output logic                      o_aw_ready,
@@ -103,6 +107,7 @@ module crl_mbr_downstream
   localparam int unsigned RESP_DEPTH = 2;
 
   typedef struct packed {
+    logic            class_0;
     logic [ID_W-1:0] id;
     addr_fields_t    fields;
   } request_t;
@@ -173,7 +178,7 @@ module crl_mbr_downstream
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_push     (ar_push),
-      .i_push_data({i_ar_id, i_ar_fields}),
+      .i_push_data({i_ar_class_0, i_ar_id, i_ar_fields}),
       .i_reserve  (1'b0),
       .o_room_nxt (ar_room_nxt),
       .o_valid    (ar_valid),
@@ -208,7 +213,7 @@ module crl_mbr_downstream
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_push     (aw_push),
-      .i_push_data({i_aw_id, i_aw_fields}),
+      .i_push_data({i_aw_class_0, i_aw_id, i_aw_fields}),
       .i_reserve  (1'b0),
       .o_room_nxt (aw_room_nxt),
       .o_valid    (aw_valid),
@@ -227,6 +232,26 @@ module crl_mbr_downstream
   assign o_m_awprot  = aw_head.fields.prot;
   assign o_m_awqos   = aw_head.fields.qos;
   assign o_m_awuser  = aw_head.fields.user;
+
+  // Requests granted in class 0 that wait in each output queue. The budget holds classes 1 and 2
+  // of the other channel while there are any.
+  logic [1:0] ar_class_0_count_r;
+  logic [1:0] aw_class_0_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_class_0_count_r <= '0;
+      aw_class_0_count_r <= '0;
+    end else begin
+      ar_class_0_count_r <= ar_class_0_count_r + 2'(ar_push && i_ar_class_0)
+          - 2'(o_m_arvalid && i_m_arready && ar_head.class_0);
+      aw_class_0_count_r <= aw_class_0_count_r + 2'(aw_push && i_aw_class_0)
+          - 2'(o_m_awvalid && i_m_awready && aw_head.class_0);
+    end
+  end
+
+  assign o_ar_class_0_queued = ar_class_0_count_r != '0;
+  assign o_aw_class_0_queued = aw_class_0_count_r != '0;
 
   // W output queue
   // The beat of a write issued in this cycle is read from the beat RAM and arrives in the
@@ -400,6 +425,11 @@ module crl_mbr_downstream
 
   // Assertions
 `ifndef SYNTHESIS
+  a_class_0_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ar_class_0_count_r <= 2'(ADDR_DEPTH) && aw_class_0_count_r <= 2'(ADDR_DEPTH) &&
+      (ar_valid || ar_class_0_count_r == '0) && (aw_valid || aw_class_0_count_r == '0));
+
   a_ar_issue_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ar_issue |-> ar_ready_r);
   a_aw_issue_ready :

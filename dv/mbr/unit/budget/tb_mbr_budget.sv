@@ -30,6 +30,8 @@ module tb_mbr_budget;
   logic   [PARTS-1:0] rd_waiting;
   logic   [PARTS-1:0] wr_waiting;
   logic               rd_room;
+  logic               rd_queued;
+  logic               wr_queued;
   logic               wr_room;
   logic               rd_port_ok;
   logic               wr_port_ok;
@@ -46,34 +48,36 @@ module tb_mbr_budget;
   crl_mbr_budget #(
       .PARTS(PARTS)
   ) dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_min_rate       (min_rate),
-      .i_max_rate       (max_rate),
-      .i_burst          (burst),
-      .i_hard_limit     (hard_limit),
-      .i_port_rate      (port_rate),
-      .i_enable         (enable),
-      .i_rd_grant       (rd_grant),
-      .i_wr_grant       (wr_grant),
-      .i_rd_eligible    (rd_eligible),
-      .i_wr_eligible    (wr_eligible),
-      .o_class          (class_out),
-      .i_rd_waiting     (rd_waiting),
-      .i_wr_waiting     (wr_waiting),
-      .i_rd_room        (rd_room),
-      .i_wr_room        (wr_room),
-      .o_rd_port_ok     (rd_port_ok),
-      .o_wr_port_ok     (wr_port_ok),
-      .o_min_level      (min_level),
-      .o_max_level      (max_level),
-      .o_port_level     (port_level),
-      .o_rd_beats       (rd_beats),
-      .o_wr_beats       (wr_beats),
-      .o_throttled      (throttled),
-      .i_clear_rd_beats (clear_rd_beats),
-      .i_clear_wr_beats (clear_wr_beats),
-      .i_clear_throttled(clear_throttled)
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_min_rate         (min_rate),
+      .i_max_rate         (max_rate),
+      .i_burst            (burst),
+      .i_hard_limit       (hard_limit),
+      .i_port_rate        (port_rate),
+      .i_enable           (enable),
+      .i_rd_grant         (rd_grant),
+      .i_wr_grant         (wr_grant),
+      .i_rd_eligible      (rd_eligible),
+      .i_wr_eligible      (wr_eligible),
+      .o_class            (class_out),
+      .i_rd_waiting       (rd_waiting),
+      .i_wr_waiting       (wr_waiting),
+      .i_rd_room          (rd_room),
+      .i_wr_room          (wr_room),
+      .i_rd_class_0_queued(rd_queued),
+      .i_wr_class_0_queued(wr_queued),
+      .o_rd_port_ok       (rd_port_ok),
+      .o_wr_port_ok       (wr_port_ok),
+      .o_min_level        (min_level),
+      .o_max_level        (max_level),
+      .o_port_level       (port_level),
+      .o_rd_beats         (rd_beats),
+      .o_wr_beats         (wr_beats),
+      .o_throttled        (throttled),
+      .i_clear_rd_beats   (clear_rd_beats),
+      .i_clear_wr_beats   (clear_wr_beats),
+      .i_clear_throttled  (clear_throttled)
   );
 
   // Model state, levels in 1/4096 beat
@@ -124,7 +128,7 @@ module tb_mbr_budget;
   function automatic bit model_port_ok(bit write);
     if (!enable) return 1;
     if (m_port < 0) return 0;
-    return write ? !m_wr_hold : !m_rd_hold;
+    return write ? !(m_wr_hold || rd_queued) : !(m_rd_hold || wr_queued);
   endfunction
 
   function automatic bit may_issue(int part, bit write);
@@ -220,6 +224,8 @@ module tb_mbr_budget;
     wr_waiting = '0;
     rd_room = 1'b1;
     wr_room = 1'b1;
+    rd_queued = 1'b0;
+    wr_queued = 1'b0;
     clear_rd_beats = '0;
     clear_wr_beats = '0;
     clear_throttled = '0;
@@ -274,8 +280,10 @@ module tb_mbr_budget;
     int rd_candidates[$];
     int wr_candidates[$];
     idle_inputs();
-    rd_room = $urandom_range(0, 99) < 80;
-    wr_room = $urandom_range(0, 99) < 80;
+    rd_room   = $urandom_range(0, 99) < 80;
+    wr_room   = $urandom_range(0, 99) < 80;
+    rd_queued = $urandom_range(0, 99) < 15;
+    wr_queued = $urandom_range(0, 99) < 15;
     for (int p = 0; p < PARTS; p++) begin
       rd_waiting[p] = $urandom_range(0, 99) < eligible_percent;
       wr_waiting[p] = $urandom_range(0, 99) < eligible_percent;
