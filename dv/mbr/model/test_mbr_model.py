@@ -218,3 +218,148 @@ def test_long_run_rate(rate):
         model.step(1, 0, grant, 0)
     assert grants <= rate * cycles + 4 + 2
     assert grants >= rate * cycles - 4
+
+
+def hold_model():
+    model = MbrModel(parts=4)
+    for part in range(4):
+        model.partitions[part].min_rate = 0
+        model.partitions[part].max_rate = 0
+        model.partitions[part].minb = -BEAT
+    model.partitions[0].minb = 0
+    model.pointer = {"ar": 0, "aw": 0}
+    return model
+
+
+def test_cross_channel_hold():
+    # A class 0 reader stalled on AR holds the class 1 writer on AW from the next cycle
+    model = hold_model()
+    assert model.stall_of(0b0001) is True
+    assert model.stall_of(0b0010) is False
+    assert model.step(0, 0b0010, 0, 0b0010, rd_stalled=0b0001) == []
+    assert model.step(0, 0b0010, 0, 0b0010) != []
+    model = hold_model()
+    assert model.step(0, 0b0010, 0, 0b0010, rd_stalled=0b0001) == []
+    assert model.step(0, 0b0010, 0, 0) == []
+    assert model.read(part_reg(1, THROTTLED)) == (1, 0)
+    assert model.step(0, 0b0010, 0, 0) != []
+
+    # A class 0 writer still issues, and the class 1 writer beside it counts as held
+    model = hold_model()
+    model.step(0, 0, 0, 0, rd_stalled=0b0001)
+    assert model.step(0, 0b0011, 0, 0b0001) == []
+    assert model.read(part_reg(1, THROTTLED)) == (1, 0)
+    assert model.read(part_reg(0, THROTTLED)) == (0, 0)
+
+    # The other direction, and a stalled class 1 head holds nothing
+    model = hold_model()
+    model.step(0, 0, 0, 0, wr_stalled=0b0001)
+    assert model.step(0b0100, 0, 0, 0, wr_stalled=0b0010) == []
+    assert model.step(0b0100, 0, 0, 0) != []
+
+    # The stall is judged with the classes of its own cycle
+    model = hold_model()
+    model.partitions[0].minb = -1
+    model.partitions[0].min_rate = 1
+    model.step(0, 0, 0, 0, rd_stalled=0b0001)
+    assert model.class_of(0) == CLASS_0
+    assert model.step(0, 0b0010, 0, 0b0010) == []
+
+    # No hold while regulation is disabled in the cycle of the hold
+    model = hold_model()
+    model.step(0, 0, 0, 0, rd_stalled=0b0001)
+    model.enable = 0
+    assert model.step(0, 0b0010, 0, 0b0010) == []
+    assert model.read(part_reg(1, THROTTLED)) == (0, 0)
+
+
+def test_cross_channel_hold_unknown():
+    # A possible stall accepts either grant in the next cycle, and the grant settles THROTTLED
+    model = hold_model()
+    assert model.stall_of((0, 0b0001)) is None
+    model.step(0, 0, 0, 0, rd_stalled=(0, 0b0001))
+    assert model.step(0, 0b0010, 0, 0b0010, rd_stalled=(0, 0b0001)) == []
+    assert model.read(part_reg(1, THROTTLED)) == (0, 0)
+    assert model.step(0, 0b0010, 0, 0, rd_stalled=(0, 0b0001)) == []
+    assert model.read(part_reg(1, THROTTLED)) == (1, 0)
+
+    # With a class 0 grant the hold stays unknown, so THROTTLED may be one higher
+    assert model.step(0, 0b0011, 0, 0b0001, rd_stalled=(0, 0b0001)) == []
+    addr = part_reg(1, THROTTLED)
+    value, _ = model.read(addr)
+    slack = model.read_slack(addr)
+    assert (value, slack) == (1, 1)
+    assert model.accepts(addr, 2, value, slack) and not model.accepts(addr, 3, value, slack)
+    assert not model.accepts(addr, 0, value, slack)
+    idle(model)
+    model.settle(addr, 2, value, slack)
+    assert model.read(addr) == (2, 0) and model.read_slack(addr) == 0
+
+    # Still a wrong class 0 pick under either value
+    model.step(0, 0, 0, 0, rd_stalled=(0, 0b0001))
+    assert model.step(0, 0b0011, 0, 0) != []
+
+
+def test_cross_channel_hold_by_queue():
+    # A read granted in class 0 holds classes 1 and 2 on AW from the next cycle until taken,
+    # although its partition has dropped to class 1 with the grant
+    model = hold_model()
+    assert model.step(0b0001, 0b0010, 0b0001, 0b0010) == []
+    assert model.class_of(0) == CLASS_1
+    assert model.step(0, 0b0010, 0, 0) == []
+    assert model.step(0, 0b0010, 0, 0) == []
+    assert model.read(part_reg(1, THROTTLED)) == (2, 0)
+    assert model.cross_held["aw"] == 0b0010 and model.queue_hold["aw"]
+    assert model.step(0, 0b0010, 0, 0b0010) != []
+    model = hold_model()
+    model.step(0b0001, 0, 0b0001, 0)
+    model.taken("ar")
+    assert model.step(0, 0b0010, 0, 0b0010) == []
+
+    # A class 0 writer still issues, and the class 1 reader beside it is not held
+    model = hold_model()
+    model.step(0b0001, 0, 0b0001, 0)
+    model.partitions[2].minb = 0
+    assert model.step(0b0010, 0b0110, 0b0010, 0b0100) == []
+    assert model.read(part_reg(1, THROTTLED)) == (1, 0)
+
+    # The flag goes with its entry: a class 1 read ahead of it does not end the hold
+    model = hold_model()
+    model.step(0b0010, 0, 0b0010, 0)
+    model.step(0b0001, 0, 0b0001, 0)
+    model.taken("ar")
+    assert model.step(0, 0b0100, 0, 0) == []
+    assert model.step(0, 0b0100, 0, 0b0100) != []
+    model.taken("ar")
+    assert model.step(0, 0b0100, 0, 0) != []
+
+    # A class 1 request holds nothing, and a burst never enters the output queue
+    model = hold_model()
+    model.step(0b0010, 0, 0b0010, 0)
+    assert model.step(0, 0b0100, 0, 0b0100) == []
+    model = hold_model()
+    model.step(0b0001, 0, 0b0001, 0, [(False, 0x40, 1)])
+    assert not model.output["ar"]
+    assert model.step(0, 0b0010, 0, 0b0010) == []
+
+    # The AW output queue holds AR the same way
+    model = hold_model()
+    model.step(0, 0b0001, 0, 0b0001)
+    assert model.step(0b0100, 0, 0, 0) == []
+    assert model.step(0b0100, 0, 0b0100, 0) != []
+
+    # The queue settles a possible stall, so THROTTLED has no slack
+    model = hold_model()
+    model.step(0b0001, 0, 0b0001, 0, rd_stalled=(0, 0b0001))
+    model.partitions[0].minb = 0
+    assert model.step(0, 0b0010, 0, 0, rd_stalled=(0, 0b0001)) == []
+    assert model.read_slack(part_reg(1, THROTTLED)) == 0
+    assert model.read(part_reg(1, THROTTLED)) == (1, 0)
+    assert model.step(0, 0b0010, 0, 0b0010) != []
+
+    # No hold while regulation is disabled in the cycle of the hold
+    model = hold_model()
+    model.step(0b0001, 0, 0b0001, 0)
+    model.enable = 0
+    assert model.step(0, 0b0010, 0, 0b0010) == []
+    assert model.read(part_reg(1, THROTTLED)) == (0, 0)

@@ -29,6 +29,15 @@ Every cycle the engine samples the ports and the arbiter observation vectors, st
 reference model (crl_mbr_model.MbrModel) and checks grants, credits, registers read over APB,
 the interrupt, and every request and response at both AXI ports. A failed check raises
 CheckError from the engine, which ends the test.
+
+Grants are checked with the cross-channel hold, which keeps classes 1 and 2 of one channel back
+while the other channel's output queue holds a request granted in class 0, or in the cycle
+after a class 0 head of the other channel waited only for room downstream. The model keeps the
+class 0 flag of every output queue entry from its grant to the controller's handshake, which
+the testbench sees exactly. For the stall the engine finds the heads that wait only for room
+and passes them to the model. Where the testbench cannot be sure of such a stall (see
+_stalled_heads), the model accepts a grant that is right with or without the hold, and a
+THROTTLED read may be higher by the cycles it left open.
 """
 
 import json
@@ -49,6 +58,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from crl_mbr_model import (  # noqa: E402
     BURST,
+    CLASS_0,
+    CLASS_NAMES,
     CLASS_NONE,
     LIMIT,
     MAX_RATE,
@@ -85,6 +96,11 @@ def cover_issue(channel, cls):
 
 @CoverPoint("mbr.port_bucket_hold", xf=lambda channel: channel, bins=list(CHANNELS))
 def cover_port_hold(channel):
+    pass
+
+
+@CoverPoint("mbr.cross_channel_hold", xf=lambda channel: channel, bins=list(CHANNELS))
+def cover_cross_channel_hold(channel):
     pass
 
 
@@ -178,6 +194,7 @@ class Request:
         self.queue_cycle = None
         self.w_ready_cycle = None
         self.grant_cycle = None
+        self.grant_class = None
         self.issue_cycle = None
         self.downstream_cycle = None
         self.response_cycle = None
@@ -205,6 +222,8 @@ class Request:
             text += f" accepted@{self.accept_cycle}"
         if self.grant_cycle is not None:
             text += f" granted@{self.grant_cycle}"
+            if self.grant_class is not None:
+                text += f" in class {CLASS_NAMES[self.grant_class]}"
         return text
 
 
@@ -423,7 +442,8 @@ class Controller:
     chance that each ready is low in a cycle, response_stall the chance that no response is
     offered, error_rate the chance of a SLVERR or DECERR response, and beat_rate, when set, the
     beats per cycle taken over AR and AW together (0.94 for the mixed-traffic requirement).
-    hold(ident) keeps the responses of an ID back until release(ident).
+    hold(ident) keeps the responses of an ID back until release(ident), and a channel name
+    ("ar", "aw" or "w") put in closed keeps that ready low.
     Memory is kept per 64-byte line; a line never written reads as a pattern of its address.
     """
 
@@ -437,6 +457,7 @@ class Controller:
         self.error_rate = 0.0
         self.beat_rate = None
         self.held = set()
+        self.closed = set()
         self.lines = {}
         self.reset_state()
         self.idle_bus()
@@ -528,7 +549,8 @@ class Controller:
         b = self.write_bus.b
 
         # Address and data readies
-        ready = {channel: int(not (self.stall and rng.random() < self.stall)) for channel in ("ar", "aw", "w")}
+        ready = {channel: int(channel not in self.closed and not (self.stall and rng.random() < self.stall))
+                 for channel in ("ar", "aw", "w")}
         if self.beat_rate is not None:
             self.tokens = min(2.0, self.tokens + self.beat_rate)
             if self.tokens < 1:
@@ -1136,7 +1158,7 @@ class MbrEnv:
         penable = value_of(h["apb_penable"])
         addr = value_of(bus.paddr)
         if not penable:
-            self.apb_expected = (addr, self.model.read(addr))
+            self.apb_expected = (addr, self.model.read(addr), self.model.read_slack(addr))
             return None
         if in_reset or not value_of(h["apb_pready"]):
             return None
@@ -1148,12 +1170,16 @@ class MbrEnv:
         if self.apb_expected is None or self.apb_expected[0] != addr:
             self.fail(f"APB access phase at {addr:#05x} without its setup phase")
         value, expected_err = self.apb_expected[1]
+        slack = self.apb_expected[2]
         self.apb_expected = None
         prdata = value_of(bus.prdata)
         if slverr != expected_err:
             self.fail(f"APB read {addr:#05x}: PSLVERR {slverr}, expected {expected_err}")
-        if prdata != value:
+        if not self.model.accepts(addr, prdata, value, slack):
+            if slack:
+                self.fail(f"APB read {addr:#05x}: {prdata:#010x}, model {value:#010x} to {value + slack:#010x}")
             self.fail(f"APB read {addr:#05x}: {prdata:#010x}, model {value:#010x}")
+        self.model.settle(addr, prdata, value, slack)
         self.stats["register reads"] += 1
         return None
 
@@ -1172,6 +1198,7 @@ class MbrEnv:
         model = self.model
         for channel in CHANNELS:
             self._check_eligible(channel, eligible[channel], cycle)
+        stalled = {channel: self._stalled_heads(channel, cycle) for channel in CHANNELS}
         entered = []
         granted = {}
         for channel in CHANNELS:
@@ -1198,6 +1225,7 @@ class MbrEnv:
                 if skid.request.queue_cycle is None:
                     skid.request.queue_cycle = cycle
             cls = model.class_of(part)
+            request.grant_class = cls
             if cls != CLASS_NONE:
                 cover_issue(channel, cls)
             self.grant_history[part].append(cycle)
@@ -1233,9 +1261,22 @@ class MbrEnv:
             while history and cycle - history[0] > 2:
                 history.popleft()
 
-        problems = model.step(eligible["ar"], eligible["aw"], grant["ar"], grant["aw"], entered)
+        problems = model.step(eligible["ar"], eligible["aw"], grant["ar"], grant["aw"], entered,
+                              stalled["ar"], stalled["aw"])
         if problems:
             self.fail("; ".join(problems))
+        for channel in CHANNELS:
+            flags = [request.grant_class == CLASS_0 for request in self.issue_order[channel]]
+            if list(model.output[channel]) != flags:
+                self.fail(f"model output queue {list(model.output[channel])} differs from the "
+                          f"{channel.upper()} output queue {flags}")
+            if model.cross_held[channel]:
+                cover_cross_channel_hold(channel)
+                self.stats[f"{channel} cross-channel holds"] += 1
+                if model.queue_hold[channel]:
+                    self.stats[f"{channel} cross-channel holds by a queued class 0"] += 1
+            if model.cross_open[channel]:
+                self.stats[f"{channel} cross-channel holds left open"] += 1
 
     def _check_eligible(self, channel, vector, cycle):
         # The slot surely holds its burst in the cycle after the pick and until the burst's
@@ -1274,6 +1315,8 @@ class MbrEnv:
                               f"{self.outstanding[channel][head.hash]} outstanding")
             vector >>= 1
             part += 1
+        if eligible_vector and len(self.issue_order[channel]) >= 2:
+            self.fail(f"{channel} heads {eligible_vector:#06x} eligible with the {channel.upper()} output queue full")
         self._check_missed_heads(channel, eligible_vector, cycle)
         if slot is not None:
             for part in range(self.config.parts):
@@ -1281,6 +1324,51 @@ class MbrEnv:
                 if queue and queue[0].is_burst:
                     cover_second_burst(channel)
                     break
+
+    def _stalled_heads(self, channel, cycle):
+        """Heads that meet every eligibility condition but room downstream while the channel has
+        no room, as vectors (sure, maybe) for the cross-channel hold.
+
+        The AR or AW output queue is full when two granted requests have not yet been taken by
+        the controller, which the testbench sees exactly. A full W queue with room in the AW
+        queue counts only as a possible stall, because the rule names the output queue alone.
+        A head counts as surely meeting the other conditions under the same terms as in
+        _check_missed_heads, except that an error slot in use only leaves a burst head or a head
+        of the slot's hash open, and as possibly meeting them unless _check_eligible would
+        refuse it.
+        """
+        full = len(self.issue_order[channel]) >= 2
+        w_full = channel == "aw" and len(self.issue_order["w"]) >= 3
+        if not full and not w_full:
+            return 0, 0
+        slot = self.slots[channel]
+        busy = slot is not None and not slot.drained
+        skid = self.skid[channel]
+        sure = maybe = 0
+        for part in range(self.config.parts):
+            queue = self.queues[channel][part]
+            if not queue:
+                continue
+            head = queue[0]
+            if head.accept_cycle >= cycle:
+                continue
+            if head.kind == "write" and (head.w_ready_cycle is None or head.w_ready_cycle > cycle):
+                continue
+            if self.held_by_id[channel][head.ident][0] is not head:
+                continue
+            if self.outstanding[channel][head.hash] >= PENDING_MAX:
+                continue
+            if busy and (head.is_burst or head.hash == slot.request.hash):
+                continue
+            maybe |= 1 << part
+            if slot is not None and (head.is_burst or head.hash == slot.request.hash):
+                continue
+            if skid is not None and skid.request is head and (skid.freed is None or cycle < skid.freed + 2):
+                continue
+            if head.parked_until is not None and cycle < head.parked_until:
+                continue
+            sure |= 1 << part
+        return (sure if full else 0), maybe
 
     def _check_missed_heads(self, channel, vector, cycle):
         """A head that is surely eligible must be marked eligible.
@@ -1342,6 +1430,7 @@ class MbrEnv:
         if seen != head.fields():
             self.fail(f"downstream {channel.upper()} {seen} differs from {head.describe()} {head.fields()}")
         order.popleft()
+        self.model.taken(channel)
         self.head_seen[channel] = None
         self.stats[f"downstream {channel}"] += 1
         head.downstream_cycle = cycle

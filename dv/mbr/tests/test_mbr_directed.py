@@ -1,10 +1,13 @@
-# Directed cases: credits, parking, early W beats, budget writes, regulation enable and errors
+# Directed cases: credits, parking, early W beats, budget writes, regulation enable, cross-channel hold
+# and errors
 
 import cocotb
 
 from crl_mbr_model import (
     BEAT,
     BURST,
+    CLASS_0,
+    CLASS_1,
     MAX_LEVEL,
     MAX_RATE,
     MIN_LEVEL,
@@ -232,6 +235,87 @@ async def test_regulation_disable_enable(dut):
         else:
             env.check_target(f"hard limit ignored with regulation {state} ({index}), beats above bound",
                              round(excess, 2), "> 0", excess > 0)
+    env.finish()
+
+
+# Cross-channel hold
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_cross_channel_hold(dut):
+    env = await started(dut, latency=(1, 4))
+    reader, writer, free_writer = 2, 11, 12
+
+    # The writer spends its one-beat minimum bucket and stays class 1
+    await env.configure(writer, burst=1)
+    for request in [env.write(writer) for _ in range(3)]:
+        await env.wait_request(request)
+    await env.cycles(2)
+    writer_class = env.model.class_of(writer)
+
+    results = []
+    for part in (writer, free_writer):
+        # Two reads fill the AR output queue with the controller holding AR, the third waits
+        # at its head in class 0
+        env.ctrl.closed.add("ar")
+        reads = [env.read(reader, ident=0x10 | reader) for _ in range(4)]
+        while len(env.issue_order["ar"]) < 2 or not env.queues["ar"][reader]:
+            await env.cycles(1)
+        await env.cycles(4)
+        reader_class = env.model.class_of(reader)
+        part_class = env.model.class_of(part)
+        holds = env.stats["aw cross-channel holds"]
+        writes = [env.write(part, ident=0x20 | part) for _ in range(4)]
+        await env.cycles(40)
+        opened = env.cycle
+        env.ctrl.closed.discard("ar")
+        for request in reads + writes:
+            await env.wait_request(request)
+        room = min(cycle for cycle, _ in env.issue_log["ar"] if cycle >= opened) + 1
+        first = min(r.grant_cycle for r in writes)
+        results.append((part, reader_class, part_class, first, room, env.stats["aw cross-channel holds"] - holds))
+    throttled = await env.reg_read(part_reg(writer, THROTTLED))
+
+    # One class 0 read waits in the AR output queue, which is not full, so only the queued
+    # request holds the class 1 writer
+    env.ctrl.closed.add("ar")
+    read = env.read(reader, ident=0x10 | reader)
+    while read.grant_cycle is None:
+        await env.cycles(1)
+    await env.cycles(2)
+    queued_writer_class = env.model.class_of(writer)
+    holds = env.stats["aw cross-channel holds by a queued class 0"]
+    writes = [env.write(writer, ident=0x20 | writer) for _ in range(4)]
+    await env.cycles(40)
+    granted_while_queued = sum(1 for r in writes if r.grant_cycle is not None)
+    queue_holds = env.stats["aw cross-channel holds by a queued class 0"] - holds
+    env.ctrl.closed.discard("ar")
+    for request in [read] + writes:
+        await env.wait_request(request)
+    queued_first = min(r.grant_cycle for r in writes) - read.downstream_cycle
+    queued_throttled = await env.reg_read(part_reg(writer, THROTTLED)) - throttled
+    await env.drain()
+
+    env.check_target("writer class after spending BURST 1", writer_class, str(CLASS_1), writer_class == CLASS_1)
+    for part, reader_class, part_class, first, room, holds in results:
+        env.check_target(f"reader class, writer {part}", reader_class, str(CLASS_0), reader_class == CLASS_0)
+        if part == writer:
+            env.check_target("class 1 writer", part_class, str(CLASS_1), part_class == CLASS_1)
+            env.check_target("class 1 writer, first AW grant after AR room returns, cycles", first - room, ">= 1",
+                             first >= room + 1)
+            env.check_target("class 1 writer, cycles held by the stalled reader", holds, ">= 30", holds >= 30)
+        else:
+            env.check_target("class 0 writer", part_class, str(CLASS_0), part_class == CLASS_0)
+            env.check_target("class 0 writer, first AW grant before AR room returns, cycles", first - room, "< 0",
+                             first < room)
+    env.check_target("THROTTLED of the held class 1 writer", throttled, ">= 30", throttled >= 30)
+
+    env.check_target("queued read, class at grant", read.grant_class, str(CLASS_0), read.grant_class == CLASS_0)
+    env.check_target("queued read, writer class", queued_writer_class, str(CLASS_1), queued_writer_class == CLASS_1)
+    env.check_target("class 1 writes granted while the class 0 read is queued", granted_while_queued, "0",
+                     granted_while_queued == 0)
+    env.check_target("cycles held by the queued class 0 read", queue_holds, ">= 30", queue_holds >= 30)
+    env.check_target("first class 1 AW grant after the read is taken, cycles", queued_first, "1", queued_first == 1)
+    env.check_target("THROTTLED of the writer held by the queued read", queued_throttled, ">= 30",
+                     queued_throttled >= 30)
     env.finish()
 
 
