@@ -361,8 +361,10 @@ cocotb tests in ``dv/mbr``, and the order model runs with ``make model``.
        holds. The port bucket held A to what V left, but every issue then filled the controller,
        so half of its slots went to A's writes and V got 0.47 beats per cycle.
      - critical
-     - A class 0 head that waits only for room in its channel's output queue stops classes 1 and 2
-       on the other channel, so the controller drains the other channel's requests and takes the
-       class 0 request.
+     - Classes 1 and 2 of one channel are held while the other channel's output queue holds a
+       request granted in class 0, or a class 0 head of the other channel waited only for room in
+       the cycle before. The controller then drains the first channel's requests and takes the
+       class 0 request. A hold on the wait alone was tried first and left V at 0.47, because the
+       alternating controller freed room in every other cycle.
      - ``test_mbr_review.test_rg2_reads_against_writes``,
        ``test_mbr_directed.test_cross_channel_hold``, budget unit testbench

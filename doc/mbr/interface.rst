@@ -635,12 +635,12 @@ cycle. Its class is the first row of the table whose condition holds:
      - first, whatever the port bucket
    * - 1
      - MAXB >= 0
-     - when no class 0 head of that channel is eligible, PORTB >= 0, and no class 0 head of the
-       other channel was stalled in the cycle before
+     - when no class 0 head of that channel is eligible, PORTB >= 0, and the other channel does
+       not hold classes 1 and 2 (see below)
    * - 2
      - otherwise
-     - when no class 0 or 1 head of that channel is eligible, PORTB >= 0, and no class 0 head of
-       the other channel was stalled in the cycle before
+     - when no class 0 or 1 head of that channel is eligible, PORTB >= 0, and the other channel
+       does not hold classes 1 and 2
 
 Because NONE is decided first, a hard-limited partition with MIN_RATE above MAX_RATE still keeps
 its limit. With CTRL.ENABLE clear every partition is class 1 and PORTB is taken as non-negative.
@@ -656,18 +656,22 @@ classes 1 and 2 stop while it is below zero, so idle bandwidth beyond the guaran
 across reads and writes. PORT_RATE is meant to be set to the beats per cycle that the controller
 sustains. Its reset value of 2.0 is one beat per channel per cycle, which never stops anything.
 
-A class 0 head is stalled when it meets every condition of eligibility except room downstream,
-because its channel's output queue is full. When a class 0 head is stalled on one channel in a
-cycle, classes 1 and 2 do not issue on the other channel in the next cycle, and class 0 still
-does. The stall is judged with the classes of its own cycle, and the hold is registered to keep
-it out of the arbiter's path. A controller that
-shares its bandwidth between the reads and writes it holds would otherwise stay busy with the
-other channel's traffic. For example, with partition V reading at MIN_RATE 0.5, partition A
-writing at full demand, PORT_RATE 0.94 and a controller that takes 0.94 beats per cycle and
-alternates between pending reads and writes, the port bucket alone let A's writes fill every
-other controller slot, and V got 0.47 beats per cycle. With the hold, A's writes stop while V's
-read waits, the controller drains its writes and takes V's read. The hold does not apply with
-CTRL.ENABLE clear.
+Classes 1 and 2 of one channel are also held by the other channel. Every request in the AR and
+AW output queues carries the class in which it was granted. A class 0 head is stalled when it
+meets every condition of eligibility except room downstream (its output queue is full, or for AW
+the W output queue has no room). In a cycle, classes 1 and 2 do not issue on one channel while
+the other channel's output queue holds a request granted in class 0, or when a class 0 head of
+the other channel was stalled in the cycle before. Class 0 still issues. Both terms come from
+registers, so they add no depth in front of the arbiter.
+
+The hold is needed because a controller that shares its bandwidth between the reads and writes it
+holds would otherwise keep serving the other channel. For example, with partition V reading at
+MIN_RATE 0.5, partition A writing at full demand, PORT_RATE 0.94 and a controller that takes 0.94
+beats per cycle and alternates between pending reads and writes, the port bucket alone let A's
+writes fill every other controller slot, and V got 0.47 beats per cycle. With the hold, A's
+writes stop while V's read waits downstream, the controller drains its writes and takes V's
+reads, and V gets 0.5. The price is port bandwidth: the held writes leave controller slots empty
+while a class 0 read waits. The hold does not apply with CTRL.ENABLE clear.
 
 MIN_RATE is guaranteed to a partition with demand as long as the sum of MIN_RATE over all
 partitions is at most PORT_RATE and the controller sustains PORT_RATE.

@@ -56,16 +56,18 @@ Units
      - The same for AW, plus the W order list, WREADY and the beat RAM (``crl_ram_1r1w``,
        PARTS x WRITE_DEPTH words of 576 bits holding data and strobes)
    * - crl_mbr_budget
-     - Minimum, maximum and port buckets, class decode, the charged-beat and THROTTLED counters
+     - Minimum, maximum and port buckets, class decode, the hold of classes 1 and 2 by the other
+       channel, the charged-beat and THROTTLED counters
    * - crl_mbr_arbiter
      - One per channel. Lowest class that may issue, then round-robin from a pointer register
    * - crl_mbr_downstream
-     - AR and AW output queues, the W output queue, per-channel outstanding counts and error slot
+     - AR and AW output queues with a count of the class 0 requests in each, the W output queue,
+       per-channel outstanding counts and error slot
        (``crl_mbr_error_slot``), and the R and B slices (``crl_mbr_slice``)
    * - crl_mbr_regs
      - APB slave, configuration registers, error record and interrupt
    * - crl_mbr
-     - Top. Packs the address fields, connects the units and nothing else
+     - Top. Packs the address fields, marks each issue granted in class 0, connects the units
 
 A read through the regulator
 ----------------------------

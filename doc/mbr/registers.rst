@@ -206,7 +206,7 @@ The registers of partition p start at 0x100 + 0x40 x p.
 THROTTLED counts a cycle when the partition has an eligible head on at least one channel and that
 channel's arbiter cannot issue it because of the partition's class. That is the case when the
 class is NONE, or when it is 1 or 2 while regulation is enabled and either the port bucket is below
-zero or a class 0 head was stalled on the other channel in the cycle before (see the Interface
-specification, section Classes and arbitration).
+zero or the other channel holds classes 1 and 2 (see the Interface specification, section Classes
+and arbitration).
 A cycle counts once even when both channels are held back. A head that only loses the round-robin
 to another partition of the same or a lower class is not counted.

@@ -41,6 +41,10 @@ Results
 -------
 
 These figures are from the RTL of the release, and the RTL has not changed since they were taken.
+The regulator's synthesis runs at a higher build effort than the slice's and builds buffer trees
+on nets of eight loads or more itself (settings in ``tools/``). At the default settings the
+worst slack of the timing report moved by up to 200 ps between builds of RTL that differed in a
+few gates, most of it on high fan-out nets that were left to layout.
 
 .. list-table::
    :header-rows: 1
@@ -49,11 +53,11 @@ These figures are from the RTL of the release, and the RTL has not changed since
    * - Figure
      - Value
    * - Worst setup slack, slow corner (``make synth-mbr``)
-     - +47 ps, no failing endpoint (the tool's own layout estimate gives +11 ps)
+     - +18 ps, no failing endpoint (the tool's own layout estimate gives +29 ps)
    * - Cells after synthesis
-     - 103,821, of which 21,339 are flops, no latch, and 9 macros, 16,251 um²
+     - 101,276, of which 21,467 are flops, no latch, and 9 macros, 16,156 um²
    * - Synthesis run time
-     - 25 to 27 s
+     - about 45 s
 
 Worst slack by unit from ``make synth-mbr``:
 
@@ -66,33 +70,28 @@ Worst slack by unit from ``make synth-mbr``:
      - Worst slack (ps)
    * - ``u_read_queues``
      - 6,744
-     - +191
+     - +21
    * - ``u_write_queues``
      - 9,092
-     - +141
+     - +54
    * - ``u_read_arbiter``
      - 15
-     - +600
+     - +425
    * - ``u_write_arbiter``
      - 15
-     - +607
+     - +424
    * - ``u_budget``
-     - 2,409
-     - +47
+     - 2,411
+     - +82
    * - ``u_downstream``
-     - 3,516
-     - +160
+     - 3,524
+     - +60
    * - ``u_regs``
-     - 826
-     - +85
+     - 944
+     - +18
    * - ports
      - 1,365
-     - +1,284
-
-The worst path runs from a rate register through a bucket's refill adder, its cut and floor, to
-the 3:1 select of the next level. The margin moved by 50 to 70 ps between versions of the RTL
-that did not touch that path, because the tool trades spare time for area against its own
-estimate of the layout.
+     - +1,132
 
 Timing work on the way there:
 
@@ -106,6 +105,12 @@ Timing work on the way there:
   payload outputs read zero while their valid is low.
 * The APB read mux builds every partition's word side by side and picks one by a one-hot block
   match.
+* The arbiter picks within classes 1 and 2 without the port bucket and gates the result with it,
+  so the port bucket and the cross-channel hold arrive at the last gate.
+* The cross-channel hold comes from registers: the stall of a class 0 head is registered, and the
+  class 0 requests in each output queue are counted.
+* The address and ID of a burst for ERR_ADDR and ERR_ID are staged for a cycle behind the issue
+  bus, and a read in that cycle takes the staged value.
 
 Layout
 ~~~~~~
@@ -120,11 +125,11 @@ Layout
      - WC
      - BC
    * - Setup, worst and total (ps)
-     - +526, 0
-     - +677, 0
-   * - Hold, worst and total (ps)
-     - +27, 0
-     - +26, 0
+     - +521, 0
+     - +684, 0
+   * - Hold, worst (ps)
+     - +38
+     - +15
 
 .. list-table::
    :header-rows: 1
@@ -137,14 +142,13 @@ Layout
    * - Unrouted nets
      - 0
    * - Standard cells
-     - 112,445 (128 hold buffers added at the clock tree)
+     - 110,090
    * - Macros
      - 9
    * - Core area
-     - 32,491 um², 52.6% utilized
+     - 32,355 um², 52.7% utilized
    * - Run time
-     - 216 s for the layout on a quiet machine (297 s under load), 239 s for the whole target
-       with its synthesis
+     - 207 s for the layout, beside a layout of the slice
 
 Equivalence and gate-level runs
 -------------------------------
