@@ -61,8 +61,8 @@ Global registers
    * - 0x004
      - VERSION
      - RO
-     - 0x0000_0100
-     - Release, major in bits 31:16 and minor in bits 15:0 (package constant MBR_VERSION)
+     - 0x0001_0000
+     - Release, major in bits 31:16 and minor in bits 15:0 (1.0)
    * - 0x008
      - CTRL
      - RW

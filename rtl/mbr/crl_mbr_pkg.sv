@@ -49,7 +49,7 @@ package crl_mbr_pkg;
 
   // Identification
   localparam logic [31:0] MBR_ID = 32'h4D42_5247;
-  localparam logic [31:0] MBR_VERSION = 32'h0000_0100;
+  localparam logic [31:0] MBR_VERSION = 32'h0001_0000;
 
   // Issue class of a partition, lowest value first
   typedef enum logic [1:0] {
