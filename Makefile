@@ -199,7 +199,8 @@ formal:
 # One-line RTL faults from dv/mutants/mutants.tsv, each run on its own copy of the RTL. CI runs
 # the rows of the units listed here, and a unit joins the list once its own tests pass.
 MUTANT_JOBS ?= $(JOBS)
-MUTANT_UNITS := ingress mshr tag_pipe banks wbb responses regs feedback maint predictor
+MUTANT_UNITS := ingress mshr tag_pipe banks wbb responses regs feedback maint predictor \
+	mbr_queues mbr_budget mbr_downstream mbr
 
 # Under make -j the runner takes a job slot for each run beyond its first
 mutants:
