@@ -141,7 +141,8 @@ Results
 Slacks are from the synthesis timer (ideal clock, wires estimated by fan-out) and the layout
 estimate from the synthesis tool's model of placement and clock tree. Negative numbers are misses.
 The figures below were measured with one run each of ``make synth`` and ``make synth-small`` on
-the RTL of release 1.0, after its last RTL change. Neither size meets the target of 0 ps.
+the current RTL, after its last change. Neither size meets the target of 0 ps. The release 1.0
+columns are the runs of that release, for comparison.
 
 .. list-table::
    :header-rows: 1
@@ -149,113 +150,145 @@ the RTL of release 1.0, after its last RTL change. Neither size meets the target
    * - Figure
      - Full size (``make synth``)
      - Layout size (``make synth-small``)
+     - Release 1.0, full size
+     - Release 1.0, layout size
    * - Cells
+     - 407,254
+     - 335,861
      - 406,055
      - 335,316
    * - Flops
+     - 77,470
+     - 71,855
      - 77,017
      - 71,402
    * - Latches
      - 0
      - 0
+     - 0
+     - 0
    * - Macros
      - 377
      - 143
+     - 377
+     - 143
    * - Area (um2)
+     - 887,501
+     - 161,045
      - 887,274
      - 160,876
    * - Worst slack (ps)
+     - -144
+     - -151
      - -120
      - -67
    * - Total negative slack (ps)
+     - -1,498
+     - -1,720
      - -1,421
      - -1,552
    * - Failing endpoints
+     - 21
+     - 20
      - 32
      - 36
    * - Layout estimate (ps)
+     - +13
+     - +19
      - +11
      - +25
 
-Worst slack and failing endpoints of each unit. A path belongs to the unit of its endpoint. The
-first two columns are from ``make synth`` on the RTL before any of the timing changes described
-below, and the others from the release runs above.
+Worst slack and failing endpoints of each unit. A path belongs to the unit of its endpoint.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Before, full size (ps)
-     - Failing before
      - Full size (ps)
      - Failing
      - Layout size (ps)
      - Failing
+     - Release 1.0, full size (ps)
+     - Release 1.0, layout size (ps)
    * - u_ingress
-     - -61
-     - 43
+     - +293
+     - 0
+     - +304
+     - 0
      - -97
-     - 10
      - +51
-     - 0
    * - u_tag_pipe
-     - -198
-     - 56
+     - +98
+     - 0
+     - +40
+     - 0
      - +105
-     - 0
      - +78
-     - 0
    * - u_mshr_file
-     - +301
+     - -80
+     - 1
+     - +240
      - 0
      - +176
-     - 0
      - +51
-     - 0
    * - u_data_banks
-     - +382
+     - +23
+     - 0
+     - +204
      - 0
      - -34
-     - 5
      - +43
-     - 0
    * - u_wbb
-     - +217
-     - 0
+     - -144
+     - 20
+     - -151
+     - 20
      - -51
-     - 6
      - -53
-     - 14
    * - u_responses
-     - -232
-     - 179
+     - +82
+     - 0
+     - +60
+     - 0
      - -120
-     - 11
      - -10
-     - 6
    * - u_regs
-     - -112
-     - 62
+     - +156
+     - 0
+     - +126
+     - 0
      - +210
-     - 0
      - +261
-     - 0
    * - top
-     - +245
+     - +93
+     - 0
+     - +72
      - 0
      - +71
-     - 0
      - -67
-     - 16
    * - ports
-     - +307
-     - 0
-     - +969
+     - +971
      - 0
      - +966
      - 0
+     - +969
+     - +966
 
-The paths that fail in the release runs are these:
+The paths that fail on the current RTL are these:
+
+* WBB, at both sizes. From the MSHR file's T3 command register (``cmd_r``, full size) or its
+  allocation flag (``alloc_r``, layout size) through the reservation of a write-back slot into the
+  WBB's preparation of its next free entry (``u_wbb.u_entries.free_index_r``), 20 endpoints.
+* MSHR file, at full size. From the T3 command register into the AR queue's count
+  (``u_ar_queue.count_r``), one endpoint at -80 ps.
+
+The read tracker's new-head path and the ingress issue choice, which led the release runs, now
+meet timing with over 80 ps to spare. A build at a higher effort with buffer trees on nets of eight
+loads or more, as the regulator uses, gave -183 ps at full size and -118 ps at the layout size on
+the same RTL, so the slice keeps the default settings. The slack of the report moves by up to
+200 ps between builds of nearly identical RTL.
+
+The paths that failed in the release 1.0 runs were these:
 
 * Responses, at both sizes. From the read tracker's issue head (``issue_head_r``) through the
   bypass decision to the head bit of a new read (``new_head_r``).
