@@ -44,6 +44,10 @@ export PRE_CTS_TCL = $(CRL_RESET_HOOK)
 # Macro pins are reached on M4 from outside, with no via dropped from M5 next to the rails
 export POST_MACRO_PLACE_TCL = $(CRL_ROOT)/syn/macro_pin_blockage.tcl
 
+# Hold is repaired to 20 ps rather than to 0, because the last run at a margin of 0 ended with
+# -3 ps of hold slack at the slow corner once detailed routing had moved the wires
+export HOLD_SLACK_MARGIN = 20
+
 # The port delays count from the clock tree once it is built, and the step's repair follows
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(CRL_ROOT)/syn/io_latency.tcl
