@@ -53,9 +53,9 @@ few gates, most of it on high fan-out nets that were left to layout.
    * - Figure
      - Value
    * - Worst setup slack, slow corner (``make synth-mbr``)
-     - +18 ps, no failing endpoint (the tool's own layout estimate gives +29 ps)
+     - +35 ps, no failing endpoint (the tool's own layout estimate gives +7 ps)
    * - Cells after synthesis
-     - 101,276, of which 21,467 are flops, no latch, and 9 macros, 16,156 um²
+     - 101,364, of which 21,467 are flops, no latch, and 9 macros, 16,151 um²
    * - Synthesis run time
      - about 45 s
 
@@ -70,28 +70,28 @@ Worst slack by unit from ``make synth-mbr``:
      - Worst slack (ps)
    * - ``u_read_queues``
      - 6,744
-     - +21
+     - +56
    * - ``u_write_queues``
      - 9,092
-     - +54
+     - +108
    * - ``u_read_arbiter``
      - 15
-     - +425
+     - +511
    * - ``u_write_arbiter``
      - 15
-     - +424
+     - +404
    * - ``u_budget``
      - 2,411
-     - +82
+     - +75
    * - ``u_downstream``
      - 3,524
-     - +60
+     - +35
    * - ``u_regs``
      - 944
-     - +18
+     - +182
    * - ports
      - 1,365
-     - +1,132
+     - +1,271
 
 Timing work on the way there:
 
@@ -125,11 +125,11 @@ Layout
      - WC
      - BC
    * - Setup, worst and total (ps)
-     - +521, 0
-     - +684, 0
+     - +501, 0
+     - +643, 0
    * - Hold, worst (ps)
-     - +38
-     - +15
+     - +31
+     - +26
 
 .. list-table::
    :header-rows: 1
@@ -142,20 +142,20 @@ Layout
    * - Unrouted nets
      - 0
    * - Standard cells
-     - 110,090
+     - 109,200
    * - Macros
      - 9
    * - Core area
-     - 32,355 um², 52.7% utilized
+     - 32,296 um², 52.5% utilized
    * - Run time
-     - 207 s for the layout, beside a layout of the slice
+     - 248 s for the layout, beside a layout of the slice and a CI run
 
 Equivalence and gate-level runs
 -------------------------------
 
-``make equivalence-mbr`` proved the routed netlist equal to the RTL in 64 s on 4 threads, with the
+``make equivalence-mbr`` proved the routed netlist equal to the RTL in 43 s on 4 threads, with the
 nine macros compared at their pins and the registers free. The same job with ``MBR_EQUIV_NETLIST``
-set to the synthesized netlist proved it equal in 47 s.
+set to the synthesized netlist proved it equal in 45 s.
 
 ``make gate-mbr`` runs ``dv/mbr/tests/test_mbr_gate.py`` on the routed netlist, and
 ``make gate-mbr-synth`` on the synthesized one, with the platform's cell models and the macro
@@ -164,5 +164,5 @@ low during reset, that every control output is known from the first cycle after 
 payload while its valid is high, and the register values after reset. It then writes six lines,
 reads them back, checks that each request reaches the controller unchanged with one credit per
 freed entry, and sends a read burst that gets two SLVERR beats and sets ERR_STATUS, ERR_ID and
-ERR_COUNT. Both runs pass: the routed netlist in 13 to 21 s per target (63 cycles of simulated
-time), the synthesized one in 11 to 13 s.
+ERR_COUNT. Both runs pass, each in under half a minute per target (the test itself takes 5.4 s on
+the routed netlist and 4.7 s on the synthesized one, for 63 cycles of simulated time).

@@ -31,9 +31,11 @@ all on one clock at a target of 425 MHz in ASAP7.
 ## Release 1.0
 
 This is release 1.0 of the slice. Every feature below is in the RTL and tested at the top level, and
-the VERSION register reads 0x0001_0000. The streaming-miss rate and setup timing at 425 MHz miss
-their targets. These misses, the verification gaps and the known design weaknesses are
-listed in the Known issues document.
+the VERSION register reads 0x0001_0000. Since the release, the slice carries the partition of every
+downstream request on ARUSER and AWUSER for the memory-bandwidth regulator, and its timing work,
+the split of the WBB and the register file, and the figures below are newer than the release.
+The streaming-miss rate and setup timing at 425 MHz miss their targets. These misses, the
+verification gaps and the known design weaknesses are listed in the Known issues document.
 
 ## Features
 
@@ -48,6 +50,9 @@ listed in the Known issues document.
   prefetches dropped rather than replayed, promotion of a prefetch miss on a demand merge.
 - 16-entry write-back buffer with read hits, partial merges and full-line overtakes, one write per line
   in flight downstream, and at most 12 entries per partition.
+- Downstream ARUSER and AWUSER with the partition of every request: a miss carries its MSHR's
+  partition, a write-back the partition that owned the line, and a no-allocate write its
+  requester's.
 - Error handling: SLVERR for bursts, error fills with their write bytes sent on to memory, sticky error
   registers with the failing address and an interrupt.
 - Partitions: 16 partition IDs, each with a way mask, minimum and maximum occupancy, an MSHR
@@ -74,13 +79,13 @@ listed in the Known issues document.
 | victim hit-rate drop under a streaming aggressor (256-set build) | at most 2 points | 0.0 points | `make isolation` |
 | victim MSHR wait, 99th percentile (256-set build) | at most 8 cycles | 8 cycles | `make isolation` |
 | prefetch level of a low-accuracy core | minimum within two intervals | minimum 1.41 intervals after the accuracy fell | `make test` |
-| worst setup slack at 425 MHz, full size, slow corner | 0 ps or better | -120 ps, total -1,421 ps over 32 endpoints (missed) | `make synth` |
-| worst setup slack at 425 MHz, layout size, slow corner | 0 ps or better | -67 ps, total -1,552 ps over 36 endpoints (missed) | `make synth-small` |
+| worst setup slack at 425 MHz, full size, slow corner | 0 ps or better | -144 ps, total -1,498 ps over 21 endpoints (missed) | `make synth` |
+| worst setup slack at 425 MHz, layout size, slow corner | 0 ps or better | -151 ps, total -1,720 ps over 20 endpoints (missed) | `make synth-small` |
 | layout at the layout size: routed, no DRC fault, setup and hold met at both corners | all met | met: 0 router DRC violations, 0 unrouted nets, setup +541 ps (WC), hold +17 ps (BC); 17 min 22 s on 4 threads | `make pnr` |
 | routed netlist of the layout size equal to the RTL | proved | equivalent, 4 min 26 s | `make equivalence` |
 | routed netlist from unknown values: outputs known after reset, traffic test | pass | pass, 13 min 16 s | `make gate` |
 | synthesized netlist of the layout size equal to the RTL | proved | equivalent, 5 min 37 s | `make equivalence` with `EQUIV_NETLIST` set to the `make synth-small` netlist |
-| synthesized netlist from unknown values: outputs known after reset, traffic test | pass | pass, 12 min 30 s | `make gate-synth` |
+| synthesized netlist from unknown values: outputs known after reset, traffic test | pass | pass, 9 min 23 s | `make gate-synth` |
 | line and branch coverage | at least 90% | 99.7% of lines, 99.3% of branch arms, every cover-point bin hit or excluded | `make coverage` |
 | mutants killed or proved equivalent, at most two waived | all | 38 live rows: 36 killed, 2 proved equivalent, none waived | `make mutants-ci` |
 | CI run on a clean clone | about half an hour | 28 min 25 s (1,705 s) on 8 cores | `.ci/run` |
@@ -92,6 +97,89 @@ layout, synthesis, equivalence, gate-level and isolation figures are from the re
 
 The misses are explained in the Known issues document, with every other open point.
 
+## Memory-bandwidth regulator
+
+The regulator (`crl_mbr`) is a companion block of its own, usable without the slice. It sits
+between the memory network and one DDR5 controller port, and decides in each cycle which held
+request goes next to the controller, so that each of 16 partitions gets its guaranteed bandwidth
+while it has demand, never takes more than its limit, and uses idle bandwidth beyond its limit only
+where software allows it. The slice marks every downstream request with its partition on AxUSER
+for it. Its RTL is in `rtl/mbr/` (file list `rtl/mbr/crl_mbr.f`), its tests in `dv/mbr/`, its
+documents in `doc/mbr/` and its C header in `include/crl_mbr_regs.h`. It shares the slice's RAM
+wrapper.
+
+```
+   AXI4 slave from the memory network (AR, AW, W)                 APB4
+          |                |         ^ R, B                         |
+    +-----v-----+    +-----v-----+   |                        +-----v-----+
+    |   read    |    |   write   |   |  credits               | registers |
+    |  queues   |    |  queues   |   |  per partition         | counters  |
+    |  16 x 4   |    |  16 x 4 + |   |                        +-----+-----+
+    |  same-ID  |    | beat RAM  |   |                              | rates, bursts, limits
+    +-----+-----+    +-----+-----+   |                        +-----v-----+
+          | heads by partition       |       classes          |  budgets  |
+    +-----v----------------v-----+   |  <---------------------| 2 buckets |
+    |  read and write arbiters   |---+-- charges ------------>| per part. |
+    +-----+----------------+-----+   |                        | and port  |
+          |                |         |                        +-----------+
+    +-----v----------------v---------+---+
+    | output queues, W order, R and B    |
+    | slices, outstanding counts, error  |
+    | slots                              |
+    +-----+------------------------------+
+          v AXI4 master to the controller
+```
+
+### Release 1.0
+
+This is release 1.0 of the regulator, and its VERSION register reads 0x0001_0000. Every feature
+below is in the RTL and tested at the top level. The open points of the regulator are listed in
+its own Known issues document (`doc/mbr/known_issues.rst`).
+
+### Features
+
+- AXI4 slave and master with 48-bit addresses, 512-bit data, 10-bit IDs and the partition on
+  AxUSER. Every transfer is one beat, and each request costs one beat of budget.
+- A read queue and a write queue of four entries per partition, with registered ARREADY, AWREADY
+  and WREADY and a one-entry skid register on each address channel.
+- A credit pulse per partition and channel for every freed entry, so a master that keeps to its
+  credits never blocks the port. A master that ignores them is still served.
+- W beats taken with their AW or one beat ahead of it, in a 64 x 576-bit beat RAM.
+- Same-ID order across partitions by links to the youngest held request of the ID. Different IDs,
+  and reads against writes, are not ordered.
+- A minimum and a maximum token bucket per partition and a port bucket, in beats with 12 fraction
+  bits, each with its three next levels worked out ahead of the grants.
+- Classes NONE (hard limit reached), 0 (within the minimum), 1 (within the maximum) and 2 (beyond
+  it, when allowed), round-robin within the class on each channel, classes 1 and 2 held by the
+  port bucket and while the other channel holds or waits with a class 0 request.
+- Bursts answered with SLVERR from a one-entry error slot per channel that waits only for
+  requests of the burst's ID hash, with a sticky error record, a counter and an interrupt.
+- APB4 registers: identification, release, control, port rate, queue depths, per-partition rates,
+  burst, hard limit, beat and throttle counters and bucket levels.
+
+### Measured results
+
+| target | requirement | measured | make target |
+|---|---|---|---|
+| requests issued per cycle on each of AR and AW, 16 partitions under budget, controller always ready | at least 0.95 | 0.995 on AR, 0.995 on AW | `make test` |
+| the same with one partition alone and a credit loop of two cycles | at least 0.95 | 1.0 on AR, 1.0 on AW | `make test` |
+| AR handshake to downstream ARVALID, idle regulator | 2 cycles | 2 cycles | `make test` |
+| later of AW and W handshake to downstream AWVALID, idle regulator | 3 cycles | 2 cycles, W with, before or after its AW | `make test` |
+| beats of a hard-limited partition in any window of T cycles | at most MAX_RATE x T + BURST + 2 | 2 beats under the bound in the worst window (`test_mbr_perf`), 0.25 under it over 100,000 cycles with MIN_RATE above MAX_RATE (`test_mbr_review`) | `make test` |
+| a partition with MIN_RATE 0.5 and demand, aggressors flooding both channels, controller taking 0.94 beats per cycle mixed, PORT_RATE 0.94 | at least 0.5 x 0.99 beats per cycle over 20,000 cycles | 0.5007 beats per cycle | `make test` |
+| requests of other ID hashes delayed by an error burst | none | none of 48 | `make test` |
+| reads of a partition at MIN_RATE 0.5 beside a partition writing at full demand, controller alternating between reads and writes at 0.94 beats per cycle | at least 0.5 x 0.99 beats per cycle | 0.4999 beats per cycle | `make test` |
+| worst setup slack at 425 MHz, slow corner | 0 ps or better | +35 ps, no failing endpoint | `make synth-mbr` |
+| layout: routed, no DRC fault, setup and hold met at both corners | all met | met: 0 router DRC violations, 0 unrouted nets, setup +501 ps (WC), hold +26 ps (BC) and +31 ps (WC); 248 s on 4 threads | `make pnr-mbr` |
+| routed netlist equal to the RTL | proved | equivalent, 43 s | `make equivalence-mbr` |
+| routed netlist from unknown values: outputs known after reset, traffic test | pass | pass | `make gate-mbr` |
+| synthesized netlist from unknown values | pass | pass | `make gate-mbr-synth` |
+| line and branch coverage | at least 90% | MBR_COVERAGE | `make coverage` |
+| mutants killed or proved equivalent | all | MBR_MUTANTS | `make mutants-ci` |
+
+The regulator is laid out whole at its shipped size, from `syn/mbr_config.mk` and
+`syn/crl_mbr.sdc`. The figures are from the release RTL.
+
 ## Using the repository
 
 The test command is `make ci`, which runs lint, the unit and top-level tests, the synthesis lint, the
@@ -102,20 +190,22 @@ log ends with each step's result, wall time and CPU time.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default and lean builds |
-| `make test` | unit testbenches and the cocotb top-level suite on both builds and the small build |
-| `make elab` | synthesis lint of the whole design: no latch, loop, undriven or multiply driven net |
-| `make coverage` | line and branch coverage of the suite under Verilator, and the test plan's cover points |
-| `make formal` | unbounded proofs of MSHR merging and read ordering at 4 MSHRs and 4 ways, and the same properties in simulation |
+| `make lint` | Verilator `-Wall` and slang on the default and lean builds and the regulator |
+| `make test` | unit testbenches and the cocotb top-level suite on both builds and the small build, and the regulator's suite |
+| `make elab` | synthesis lint of both blocks: no latch, loop, undriven or multiply driven net |
+| `make coverage` | line and branch coverage of each block's suite under Verilator, and the test plans' cover points |
+| `make formal` | unbounded proofs of MSHR merging and read ordering at 4 MSHRs and 4 ways, the regulator's proofs at two partitions, and the same properties in simulation |
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` against their tests (`make mutants-ci` runs the rows of the units listed for CI) |
 | `make soak` | the mixed random soak, `SEEDS` seeds (10 by default) on each build (`make test` runs four a build) |
 | `make isolation` | the partition isolation target on the 256-set build |
-| `make model` | the two Murphi protocol models (needs Debian's `rumur`; not run in CI) |
+| `make model` | the slice's two Murphi protocol models and the regulator's order model (needs Debian's `rumur`; not run in CI) |
 | `make synth` | full-size synthesis with ASAP7 SRAM macros at 425 MHz (not run in CI) |
 | `make synth-small` | the same at the layout size, 256 sets and 16 MSHRs (not run in CI) |
 | `make pnr` | layout of the layout-size netlist in the OpenROAD flow, and its results table (not run in CI) |
 | `make equivalence` | equivalence of the routed netlist with the RTL (not run in CI) |
 | `make gate`, `make gate-synth` | gate-level run of the routed or the synthesized netlist from unknown values (not run in CI) |
+| `make synth-mbr`, `make pnr-mbr`, `make equivalence-mbr` | synthesis, layout and equivalence of the regulator (not run in CI) |
+| `make gate-mbr`, `make gate-mbr-synth` | gate-level runs of the regulator's routed or synthesized netlist (not run in CI) |
 
 The tools behind each step, and their versions, are listed in `tools/README.rst`. The documents are in
 `doc/`: the interface specification, the microarchitecture and unit pages, the register map, the
@@ -123,9 +213,9 @@ design review, synthesis, verification and the known issues.
 
 | folder | contents |
 |---|---|
-| `rtl/` | the RTL, one module per file, and the file lists of the two builds |
-| `dv/` | reference model, cocotb top-level tests, unit testbenches, protocol models, mutants |
-| `doc/` | specification and design documents (reStructuredText) |
-| `include/` | C register header |
+| `rtl/` | the RTL, one module per file, and the file lists of the two builds; the regulator in `rtl/mbr/` |
+| `dv/` | reference models, cocotb top-level tests, unit testbenches, protocol models, mutants; the regulator's in `dv/mbr/` |
+| `doc/` | specification and design documents (reStructuredText); the regulator's in `doc/mbr/` |
+| `include/` | C register headers of both blocks |
 | `syn/` | timing constraints, library settings and the layout configuration |
 | `tools/` | everything that names the team's synthesis, layout, simulation and equivalence tools |
