@@ -76,3 +76,7 @@ Design weaknesses
        by up to 200 ps between builds of nearly identical RTL at the default settings, so the
        regulator is synthesized at a higher effort with buffer trees on nets of eight loads or
        more. The layout has over 500 ps of setup margin (``make pnr-mbr``).
+   * - Repeated queue logic
+     - ``crl_mbr_read_queues`` and ``crl_mbr_write_queues`` repeat their skid register, same-ID
+       links, heads, credits and the assertions on them. One address-queue module would serve
+       both, with the W beat handling beside it in the write side.
