@@ -209,20 +209,21 @@ module crl_regs_status
       visit_r
   )));
 
+  // The expected count is kept in a register of its own, because Verilator samples $past of
+  // the decoded enable after the edge
   for (genvar kind = 0; kind < COUNT_KINDS; kind++) begin : g_count_checks
     for (genvar part = 0; part < PARTS; part++) begin : g_part
-      logic [COUNT_W-1:0] count;
-      logic               enable;
+      logic [COUNT_W-1:0] count_expected_r;
+      logic               count_checked_r;
 
-      assign count  = count_r[kind][part];
-      assign enable = count_enable[kind][part];
+      always_ff @(posedge i_clk) begin
+        count_checked_r  <= i_rst_n && !i_counter_clear;
+        count_expected_r <= count_r[kind][part] + COUNT_W'(count_enable[kind][part]);
+      end
 
       a_count_step :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_counter_clear |=> count == $past(
-          count
-      ) + COUNT_W'($past(
-          enable
-      )));
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          count_checked_r |-> count_r[kind][part] == count_expected_r);
     end
   end
 
