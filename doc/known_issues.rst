@@ -62,11 +62,12 @@ Features not complete
    * - feature
      - state
    * - Layout (``make pnr``)
-     - Only the layout size (256 sets, 16 MSHRs) goes through place and route. On the release RTL
-       it closes with no router DRC violation, no unrouted net, setup +541 ps at WC and hold
-       +17 ps at BC (``make pnr``, 17 minutes on four threads). Its routed netlist is proved equal
-       to the RTL (``make equivalence``) and passes both gate-level tests (``make gate``). The full
-       size, with 377 macros, has not been laid out.
+     - Only the layout size (256 sets, 16 MSHRs) goes through place and route. On the current
+       RTL it closes with no router DRC violation, no unrouted net, setup +473 ps at WC and hold
+       +13 ps at WC and +14 ps at BC (``make pnr``, 17 minutes on four threads), after hold is
+       repaired to a margin of 20 ps. At a margin of 0 the run ended at -3 ps of hold at WC. Its
+       routed netlist is proved equal to the RTL (``make equivalence``) and passes both
+       gate-level tests (``make gate``). The full size, with 377 macros, has not been laid out.
 
 Verification gaps
 -----------------

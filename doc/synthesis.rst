@@ -454,7 +454,50 @@ second run), which crowded the routing.
 Results
 ~~~~~~~
 
-The layout closes on the release RTL. The sixth run, one ``make pnr`` from a clean build folder
+Two runs were made on the current RTL, each one ``make pnr`` from a clean build folder. The
+seventh, with the settings of the sixth, routed with no DRC violation and met setup at both
+corners, but ended with -3 ps of hold slack at the slow corner. The eighth repairs hold to a
+margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) and closes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure (``make pnr``)
+     - Seventh run
+     - Eighth run
+   * - Setup, worst and total, WC (ps)
+     - +471, 0
+     - +473, 0
+   * - Setup, worst, BC (ps)
+     - +623
+     - +624
+   * - Hold, worst, WC (ps)
+     - -3
+     - +13
+   * - Hold, worst, BC (ps)
+     - +12
+     - +14
+   * - Router DRC violations
+     - 0
+     - 0
+   * - Unrouted nets
+     - 0
+     - 0
+   * - Standard cells
+     - 393,946
+     - 395,915
+   * - Macros
+     - 143
+     - 143
+   * - Core area, utilization
+     - 363,273 um2, 46.6%
+     - 363,273 um2, 46.6%
+   * - Run time on 4 threads
+     - 12 min 50 s
+     - 16 min 55 s, beside a CI run
+
+The runs below were made on earlier RTL. The layout closed on the release RTL. The sixth run, one ``make pnr`` from a clean build folder
 with the settings now in ``syn/config.mk``, routes with no DRC violation and no unrouted net, and
 meets setup and hold at both corners. The fourth and fifth runs had the same settings and closed
 on the RTL before the last round of timing changes. The fourth stopped once at the clock tree step
@@ -617,6 +660,10 @@ fails the target.
      - Result
      - Run time
      - Notes
+   * - Routed, eighth run (current RTL)
+     - equivalent (exit 0)
+     - 3 min 32 s
+     - 143 macros compared at their pins, registers free, on 4 threads beside a CI run
    * - Routed, sixth run (release RTL)
      - equivalent (exit 0)
      - 4 min 26 s
@@ -631,6 +678,10 @@ fails the target.
      - equivalent (exit 0)
      - 4 min 17 s
      - 143 macros compared at their pins, registers free
+   * - Synthesized (``make synth-small``), current RTL
+     - equivalent (exit 0)
+     - 3 min 5 s
+     - the same job on 4 threads, beside a CI run
    * - Synthesized (``make synth-small``), earlier RTL
      - equivalent (exit 0)
      - 7 min 48 s
@@ -683,6 +734,10 @@ offer even while its valid was low, so unknown fields made both ready outputs un
      - ``test_gate_reset_and_traffic``
      - ``test_gate_every_output_known``
      - Run time
+   * - ``make gate-synth``, current RTL
+     - pass
+     - pass
+     - 9 min 23 s (556 s for the two tests) beside a layout run
    * - ``make gate-synth``, release RTL
      - pass
      - pass
@@ -691,6 +746,10 @@ offer even while its valid was low, so unknown fields made both ready outputs un
      - pass
      - pass
      - 9 min 26 s
+   * - ``make gate``, routed netlist of the eighth run (current RTL)
+     - pass
+     - pass
+     - 14 min 40 s (7,711 ns of simulated time) beside a CI run
    * - ``make gate``, routed netlist of the sixth run (release RTL)
      - pass
      - pass

@@ -81,10 +81,10 @@ verification gaps and the known design weaknesses are listed in the Known issues
 | prefetch level of a low-accuracy core | minimum within two intervals | minimum 1.41 intervals after the accuracy fell | `make test` |
 | worst setup slack at 425 MHz, full size, slow corner | 0 ps or better | -144 ps, total -1,498 ps over 21 endpoints (missed) | `make synth` |
 | worst setup slack at 425 MHz, layout size, slow corner | 0 ps or better | -151 ps, total -1,720 ps over 20 endpoints (missed) | `make synth-small` |
-| layout at the layout size: routed, no DRC fault, setup and hold met at both corners | all met | met: 0 router DRC violations, 0 unrouted nets, setup +541 ps (WC), hold +17 ps (BC); 17 min 22 s on 4 threads | `make pnr` |
-| routed netlist of the layout size equal to the RTL | proved | equivalent, 4 min 26 s | `make equivalence` |
-| routed netlist from unknown values: outputs known after reset, traffic test | pass | pass, 13 min 16 s | `make gate` |
-| synthesized netlist of the layout size equal to the RTL | proved | equivalent, 5 min 37 s | `make equivalence` with `EQUIV_NETLIST` set to the `make synth-small` netlist |
+| layout at the layout size: routed, no DRC fault, setup and hold met at both corners | all met | met: 0 router DRC violations, 0 unrouted nets, setup +473 ps (WC), hold +13 ps (WC) and +14 ps (BC); 16 min 55 s on 4 threads | `make pnr` |
+| routed netlist of the layout size equal to the RTL | proved | equivalent, 3 min 32 s | `make equivalence` |
+| routed netlist from unknown values: outputs known after reset, traffic test | pass | pass, 14 min 40 s | `make gate` |
+| synthesized netlist of the layout size equal to the RTL | proved | equivalent, 3 min 5 s | `make equivalence` with `EQUIV_NETLIST` set to the `make synth-small` netlist |
 | synthesized netlist from unknown values: outputs known after reset, traffic test | pass | pass, 9 min 23 s | `make gate-synth` |
 | line and branch coverage | at least 90% | 99.7% of lines, 99.3% of branch arms, every cover-point bin hit or excluded | `make coverage` |
 | mutants killed or proved equivalent, at most two waived | all | 38 live rows: 36 killed, 2 proved equivalent, none waived | `make mutants-ci` |
@@ -93,7 +93,7 @@ verification gaps and the known design weaknesses are listed in the Known issues
 The layout runs the whole slice at the reduced size of 256 sets and 16 MSHRs with every feature in
 (about 340,000 cells after synthesis), from the same RTL, file lists and SDC as `make synth`,
 with the port delays counted from the earliest flop's clock once the clock tree is built. The
-layout, synthesis, equivalence, gate-level and isolation figures are from the release RTL.
+layout, synthesis, equivalence, gate-level and isolation figures are from the current RTL.
 
 The misses are explained in the Known issues document, with every other open point.
 
