@@ -72,8 +72,8 @@ Features not complete
 Verification gaps
 -----------------
 
-- Mutants (``make mutants-ci``): 38 live rows, of which 36 are killed and m23 and m27 are proved
-  equivalent, with none waived, in ``.ci/run`` on the release RTL. Reset values can still be drawn,
+- Mutants (``make mutants-ci``): 39 live rows of the slice, of which 37 are killed and m23 and m27
+  are proved equivalent, with none waived, in ``.ci/run`` on the current RTL. Reset values can still be drawn,
   because the draw script leaves out only lines that name the reset input (m02 and m50 were such
   rows). The Verification document, under Mutants, has the results.
 - The formal proofs (``make formal``) cover the MSHR file and the read tracker alone, at 4 MSHRs,
@@ -106,9 +106,9 @@ Verification gaps
   is checked only on lines that no request evicts (WK-2 and MR-4). Against the walk without its
   WBB claim, MR-4 failed on that limit but its walk still finished within the budget, so no test
   shows requests taking every freed entry from the walk.
-- ``.ci/run`` on a clean clone of the release passed in 28 minutes 25 seconds (1,705 s) on 8 cores
-  with nothing else running. The run before the new walk and reset tests took 17 minutes 58
-  seconds. It has not been timed on 2 cores.
+- ``.ci/run`` on a clean clone of the current main, with both blocks, passed in 34 minutes
+  7 seconds (2,047 s) on 8 cores beside a layout and a gate-level run. It has not been timed on an
+  idle machine or on 2 cores.
 - The random soak (``test_soak``) cannot see when the maintenance walk visits a set, so its
   cover points for requests meeting the walk rest on an even spread of the run over the sets. It
   checks no partition counters, no minimum occupancy and no prefetch feedback, and it checks

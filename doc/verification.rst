@@ -191,9 +191,10 @@ invalidate to 0, which only an error fill makes, and the serial random test has 
    * - undecided, timed out
      - none
 
-The figures are from ``make mutants-ci`` in the ``.ci/run`` of the release, which covers the 38
-live rows and closed with ``36 killed, 2 survived (2 proved equivalent, 0 waived), 0 not built``,
-in 1,183 s of wall time beside the other steps. Every unit with rows is in ``MUTANT_UNITS``, so
+The figures are from ``make mutants-ci`` in the last ``.ci/run``, which covers the 54 live rows of
+both blocks (39 of the slice, 15 of the regulator) and closed with ``51 killed, 3 survived (3 proved
+equivalent, 0 waived), 0 not built``, in 2,023 s of wall time beside the other steps. The release
+run covered the slice's 38 rows of then in 1,183 s. Every unit with rows is in ``MUTANT_UNITS``, so
 ``make mutants`` runs the same rows. Each mutant's build is deleted once its outcome is known,
 and only its logs and results are kept, so the step leaves about 0.8 GB.
 
@@ -788,10 +789,14 @@ both tests pass.
 Results
 ~~~~~~~
 
-``make coverage``, in the ``.ci/run`` of the release, measured 99.7% of lines (3,210 of 3,220)
-and 99.3% of branch arms (1,802 of 1,814) of ``rtl/``, and the target passed. Every bin of the
-test plan's cover points was hit, except TP-1 at distance 1, which is excluded as listed above.
-The per-file figures are below, for files under 100%.
+``make coverage``, in the last ``.ci/run``, measured 99.6% of lines (3,280 of 3,292) and 99.1%
+of branch arms (1,826 of 1,842) of the slice's RTL, and the target passed. Every bin of the test
+plan's cover points was hit, except TP-1 at distance 1, which is excluded as listed above. The
+misses are in the WBB's entry state (a walk cancel and the wake on a drained read, 3 lines and 5
+arms), the maintenance engine's unreachable default and last-set arms, the ingress table's spare
+count (a function whose arms end in a return) and two saturation arms of the feedback and the
+ingress wake. The regulator's RTL is measured apart and is described in its own Verification
+document. The figures below are from the release run, for files that were then under 100%.
 
 .. list-table::
    :header-rows: 1
@@ -1165,7 +1170,11 @@ of simulation, so a compiled image is not reused.
 Run time
 ~~~~~~~~
 
-The full ``.ci/run`` of the release, on a clean clone with an empty HOME, passed in 28 minutes
+The last ``.ci/run``, on a clean clone of main with both blocks and an empty HOME, passed in
+34 minutes 7 seconds (2,047 s) on 8 cores, beside a layout, an equivalence check and a gate-level
+run of the slice. Its closing table gave coverage 1,995 s (3,186 s CPU), test 1,697 s (2,722 s),
+mutants-ci 2,023 s (6,279 s), formal 931 s (1,273 s), lint 18 s (25 s) and elab 3 s (2 s). The
+full ``.ci/run`` of the slice's release, on a clean clone with an empty HOME, passed in 28 minutes
 25 seconds (1,705 s) on 8 cores with nothing else running. A run of the same RTL beside a layout
 run, an equivalence check and a gate-level run took 31 minutes 55 seconds, and the run before
 the new walk and reset tests 17 minutes 58 seconds. The closing table of the release run gave:

@@ -86,9 +86,9 @@ verification gaps and the known design weaknesses are listed in the Known issues
 | routed netlist from unknown values: outputs known after reset, traffic test | pass | pass, 14 min 40 s | `make gate` |
 | synthesized netlist of the layout size equal to the RTL | proved | equivalent, 3 min 5 s | `make equivalence` with `EQUIV_NETLIST` set to the `make synth-small` netlist |
 | synthesized netlist from unknown values: outputs known after reset, traffic test | pass | pass, 9 min 23 s | `make gate-synth` |
-| line and branch coverage | at least 90% | 99.7% of lines, 99.3% of branch arms, every cover-point bin hit or excluded | `make coverage` |
-| mutants killed or proved equivalent, at most two waived | all | 38 live rows: 36 killed, 2 proved equivalent, none waived | `make mutants-ci` |
-| CI run on a clean clone | about half an hour | 28 min 25 s (1,705 s) on 8 cores | `.ci/run` |
+| line and branch coverage | at least 90% | 99.6% of lines, 99.1% of branch arms, every cover-point bin hit or excluded | `make coverage` |
+| mutants killed or proved equivalent, at most two waived | all | 39 live rows: 37 killed, 2 proved equivalent, none waived | `make mutants-ci` |
+| CI run on a clean clone, both blocks | under 45 minutes | 34 min 7 s (2,047 s) on 8 cores, beside a gate-level run | `.ci/run` |
 
 The layout runs the whole slice at the reduced size of 256 sets and 16 MSHRs with every feature in
 (about 340,000 cells after synthesis), from the same RTL, file lists and SDC as `make synth`,
@@ -174,7 +174,7 @@ its own Known issues document (`doc/mbr/known_issues.rst`).
 | routed netlist equal to the RTL | proved | equivalent, 43 s | `make equivalence-mbr` |
 | routed netlist from unknown values: outputs known after reset, traffic test | pass | pass | `make gate-mbr` |
 | synthesized netlist from unknown values | pass | pass | `make gate-mbr-synth` |
-| line and branch coverage | at least 90% | MBR_COVERAGE | `make coverage` |
+| line and branch coverage | at least 90% | 100.0% of lines, 99.5% of branch arms, every cover-point bin hit | `make coverage` |
 | mutants killed or proved equivalent | all | 15 live rows: 14 killed, 1 proved equivalent, none waived | `make mutants-ci` |
 
 The regulator is laid out whole at its shipped size, from `syn/mbr_config.mk` and
