@@ -37,6 +37,10 @@ Verification gaps
      - No test runs a 32-bit counter to its wrap. No test of the suite reaches the limit of 255
        outstanding requests of one ID hash, which holds that hash. A trial run outside the suite
        held 300 reads of one hash at the controller and saw exactly 255 reach it.
+   * - Coverage
+     - ``make coverage`` misses one branch arm of ``rtl/mbr``: the write of the W order list's
+       tail while the list is full, which needs all 64 write entries waiting for their beats. The
+       top-level tests never fill every write queue with beats outstanding. It is not excluded.
    * - RG-2 margin
      - ``test_mbr_review.test_rg2_reads_against_writes`` passes with 0.4999 beats per cycle
        against 0.495, a small margin, with a controller that alternates between the reads and
