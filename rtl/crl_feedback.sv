@@ -307,7 +307,7 @@ module crl_feedback
       end
     end
 
-    assign o_throttle_valid = throttle_valid_r;
+    assign o_throttle_valid = throttle_valid_r && i_rst_n;
     assign o_throttle_level = throttle_level_r;
 
     always_comb begin

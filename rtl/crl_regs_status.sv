@@ -95,7 +95,7 @@ module crl_regs_status
 
   assign o_maint_done = maint_done_r;
   assign o_maint_refused = maint_refused_r;
-  assign o_irq = |(error_r & i_irq_enable[ERROR_W-1:0]) || (maint_done_r && i_irq_enable[ERROR_W]);
+  assign o_irq = i_rst_n && (|(error_r & i_irq_enable[ERROR_W-1:0]) || (maint_done_r && i_irq_enable[ERROR_W]));
 
   // Maintenance ops sent into the tag pipeline since the last accepted start
   always_ff @(posedge i_clk) begin

@@ -324,7 +324,7 @@ module crl_responses
     if (skid_count_r != 2'(SKID_DEPTH)) skid_r[skid_write_r] <= push_beat;
   end
 
-  assign o_s_rvalid = out_valid_r;
+  assign o_s_rvalid = out_valid_r && i_rst_n;
   assign o_s_rid    = out_r.id;
   assign o_s_rdata  = out_r.data;
   assign o_s_rresp  = out_r.resp;

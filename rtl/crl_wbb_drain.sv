@@ -153,11 +153,11 @@ module crl_wbb_drain
     end
   end
 
-  assign o_m_awvalid = aw_valid_r;
+  assign o_m_awvalid = aw_valid_r && i_rst_n;
   assign o_m_awid    = MEM_ID_W'(aw_entry_r);
   assign o_m_awaddr  = {aw_line_r, {OFFSET_W{1'b0}}};
   assign o_m_awuser  = aw_part_r;
-  assign o_m_wvalid  = w_valid_r;
+  assign o_m_wvalid  = w_valid_r && i_rst_n;
   assign o_m_wdata   = w_data_r;
   assign o_m_wstrb   = w_strb_r;
 
