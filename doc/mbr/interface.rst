@@ -742,7 +742,7 @@ therefore comes after every earlier request of its ID and before every later one
 When a burst enters its error slot, ERR_COUNT is incremented. If ERR_STATUS.ERROR is clear, it is
 set, and ERR_ADDR, ERR_ID and ERR_STATUS.WRITE record the burst. When a read burst and a write
 burst enter their slots in the same cycle, the read is recorded. ``o_irq`` is ERR_STATUS.ERROR AND
-IRQ_ENABLE.ERROR.
+IRQ_ENABLE.ERROR outside reset.
 
 Register writes during traffic
 ------------------------------
@@ -784,10 +784,11 @@ Reset drops every held and outstanding request, the skid registers, the error sl
 outstanding counts, and restores every credit. It must therefore be applied together with the AXI
 peers. The registers return to their reset values and the buckets start full.
 
-While ``i_rst_n`` is low, ARREADY, AWREADY, WREADY, PREADY and every valid towards a peer
-(``o_m_arvalid``, ``o_m_awvalid``, ``o_m_wvalid``, ``o_s_rvalid``, ``o_s_bvalid``) are low,
-including the first cycle of reset, because each is a register ANDed with ``i_rst_n``. Nothing is
-taken on the reset edge.
+While ``i_rst_n`` is low, ARREADY, AWREADY, WREADY, PREADY, every valid towards a peer
+(``o_m_arvalid``, ``o_m_awvalid``, ``o_m_wvalid``, ``o_s_rvalid``, ``o_s_bvalid``), the credit
+pulses and ``o_irq`` are low, including the first cycle of reset, because each is a register ANDed
+with ``i_rst_n``. Nothing is taken on the reset edge, and a credit freed in the cycle before the
+reset is not pulsed, because the reset restores every credit.
 
 In the first cycle after reset ARREADY and AWREADY are high, so a request presented then is
 accepted in that cycle. WREADY is high too, so a write and its beat can be taken in that cycle. The first downstream request

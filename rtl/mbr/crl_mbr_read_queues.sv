@@ -323,7 +323,7 @@ module crl_mbr_read_queues
     end
   end
 
-  assign o_credit = credit_r;
+  assign o_credit = credit_r & {PARTS{i_rst_n}};
 
 `ifndef SYNTHESIS
   // Entries taken less credits returned, per partition

@@ -430,7 +430,7 @@ module crl_mbr_regs
     end
   end
 
-  assign o_irq = error_r && irq_enable_r;
+  assign o_irq = error_r && irq_enable_r && i_rst_n;
 
 `ifndef SYNTHESIS
   // APB protocol

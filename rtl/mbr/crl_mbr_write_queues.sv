@@ -404,7 +404,7 @@ module crl_mbr_write_queues
     end
   end
 
-  assign o_credit = credit_r;
+  assign o_credit = credit_r & {PARTS{i_rst_n}};
 
   // W port
   assign o_s_wready = wready_r && i_rst_n;
