@@ -108,8 +108,17 @@ module crl_mbr_regs
   logic                    addr_valid;
   logic                    addr_writable;
   logic   [    WORD_W-1:0] read_value;
-  logic   [    WORD_W-1:0] part_value        [PARTS];
   logic   [     PARTS-1:0] part_hit;
+  rate_t                   part_min_rate;
+  rate_t                   part_max_rate;
+  burst_t                  part_burst;
+  logic                    part_limit;
+  count_t                  part_read_beats;
+  count_t                  part_write_beats;
+  count_t                  part_throttled;
+  level_t                  part_min_level;
+  level_t                  part_max_level;
+  logic   [    WORD_W-1:0] part_value;
   logic                    setup;
 
   // Access phase copies of the setup cycle
@@ -205,31 +214,55 @@ module crl_mbr_regs
         end
       endcase
     end else begin
-      for (int p = 0; p < PARTS; p++) read_value |= part_value[p] & {WORD_W{part_hit[p]}};
+      read_value = part_value;
     end
   end
 
-  // Partition words. Every partition's word is selected by the slot side by side, and a
-  // one-hot block match picks one at the end, so that the subtraction of the block base
-  // stays out of the path from the address to the read data.
+  // Partition words. Each register is taken from the partition of the one-hot block match
+  // first, and the slot then picks one of the nine, so that the slot decode drives nine words
+  // and not one per partition and register.
   always_comb begin
+    for (int p = 0; p < PARTS; p++) part_hit[p] = block == BLOCK_FIRST_PART + BLOCK_W'(p);
+  end
+
+  always_comb begin
+    part_min_rate    = '0;
+    part_max_rate    = '0;
+    part_burst       = '0;
+    part_limit       = 1'b0;
+    part_read_beats  = '0;
+    part_write_beats = '0;
+    part_throttled   = '0;
+    part_min_level   = '0;
+    part_max_level   = '0;
     for (int p = 0; p < PARTS; p++) begin
-      part_hit[p]   = block == BLOCK_FIRST_PART + BLOCK_W'(p);
-      part_value[p] = '0;
-      case (slot)
-        PART_MIN_RATE: part_value[p][RATE_W-1:0] = min_rate_r[p];
-        PART_MAX_RATE: part_value[p][RATE_W-1:0] = max_rate_r[p];
-        PART_BURST: part_value[p][BURST_W-1:0] = burst_r[p];
-        PART_LIMIT: part_value[p][0] = hard_limit_r[p];
-        PART_READ_BEATS: part_value[p] = i_rd_beats[p];
-        PART_WRITE_BEATS: part_value[p] = i_wr_beats[p];
-        PART_THROTTLED: part_value[p] = i_throttled[p];
-        PART_MIN_LEVEL: part_value[p] = level_word(i_min_level[p]);
-        PART_MAX_LEVEL: part_value[p] = level_word(i_max_level[p]);
-        default: begin
-        end
-      endcase
+      part_min_rate |= min_rate_r[p] & {RATE_W{part_hit[p]}};
+      part_max_rate |= max_rate_r[p] & {RATE_W{part_hit[p]}};
+      part_burst |= burst_r[p] & {BURST_W{part_hit[p]}};
+      part_limit |= hard_limit_r[p] && part_hit[p];
+      part_read_beats |= i_rd_beats[p] & {COUNT_W{part_hit[p]}};
+      part_write_beats |= i_wr_beats[p] & {COUNT_W{part_hit[p]}};
+      part_throttled |= i_throttled[p] & {COUNT_W{part_hit[p]}};
+      part_min_level |= i_min_level[p] & {LEVEL_W{part_hit[p]}};
+      part_max_level |= i_max_level[p] & {LEVEL_W{part_hit[p]}};
     end
+  end
+
+  always_comb begin
+    part_value = '0;
+    case (slot)
+      PART_MIN_RATE: part_value[RATE_W-1:0] = part_min_rate;
+      PART_MAX_RATE: part_value[RATE_W-1:0] = part_max_rate;
+      PART_BURST: part_value[BURST_W-1:0] = part_burst;
+      PART_LIMIT: part_value[0] = part_limit;
+      PART_READ_BEATS: part_value = part_read_beats;
+      PART_WRITE_BEATS: part_value = part_write_beats;
+      PART_THROTTLED: part_value = part_throttled;
+      PART_MIN_LEVEL: part_value = level_word(part_min_level);
+      PART_MAX_LEVEL: part_value = level_word(part_max_level);
+      default: begin
+      end
+    endcase
   end
 
   // APB response
