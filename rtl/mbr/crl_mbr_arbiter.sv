@@ -132,8 +132,12 @@ module crl_mbr_arbiter
   a_round_robin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_over == '0);
 
+  // Some checks are gated by the sampled reset as well, because the simulator can miss the last
+  // reset cycle in disable iff when the bench releases the reset in the time step of the edge.
+  // After a one-cycle reset that cycle still holds the state from before the reset.
   a_pointer_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_grant != '0 |=> last_r == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && o_grant != '0 |=> last_r == $past(
       o_grant
   ));
 

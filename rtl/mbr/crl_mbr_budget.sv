@@ -275,9 +275,12 @@ module crl_mbr_budget
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_enable && i_rd_class_0_queued |-> !o_wr_port_ok);
 
+  // Some checks are gated by the sampled reset as well, because the simulator can miss the last
+  // reset cycle in disable iff when the bench releases the reset in the time step of the edge.
+  // After a one-cycle reset that cycle still holds the state from before the reset.
   a_port_ok_cross_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_rd_room && (i_rd_waiting & class_0) != '0 |=> !i_enable || !o_wr_port_ok);
+      i_rst_n && !i_rd_room && (i_rd_waiting & class_0) != '0 |=> !i_enable || !o_wr_port_ok);
 
   for (genvar part = 0; part < PARTS; part++) begin : g_checks
     // A level may sit above a BURST written in the last cycle, so the cap is checked on the

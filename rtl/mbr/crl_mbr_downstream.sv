@@ -446,8 +446,11 @@ module crl_mbr_downstream
   a_wr_burst_long :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_aw_issue |-> i_aw_burst == (i_aw_fields.len != '0));
+  // Some checks are gated by the sampled reset as well, because the simulator can miss the last
+  // reset cycle in disable iff when the bench releases the reset in the time step of the edge.
+  // After a one-cycle reset that cycle still holds the state from before the reset.
   a_wbeat_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_push |=> i_wbeat_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && aw_push |=> i_wbeat_valid);
   a_wbeat_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !aw_push |=> !i_wbeat_valid);
 

@@ -192,9 +192,12 @@ module crl_mbr_error_slot
   a_active_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       active_r |-> slot_valid_r && slot_drained);
+  // Some checks are gated by the sampled reset as well, because the simulator can miss the last
+  // reset cycle in disable iff when the bench releases the reset in the time step of the edge.
+  // After a one-cycle reset that cycle still holds the state from before the reset.
   a_active_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      active_r && !slot_done |=> active_r && $stable(
+      i_rst_n && active_r && !slot_done |=> active_r && $stable(
       slot_id_r
   ));
 `endif

@@ -355,10 +355,13 @@ module crl_mbr_read_queues
     end
   end
 
+  // Some checks are gated by the sampled reset as well, because the simulator can miss the last
+  // reset cycle in disable iff when the bench releases the reset in the time step of the edge.
+  // After a one-cycle reset that cycle still holds the state from before the reset.
   for (genvar p = 0; p < PARTS; p++) begin : g_part_checks
     a_credit_outstanding :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        credit_balance[p] >= int'(o_credit[p]) &&
+        i_rst_n |-> credit_balance[p] >= int'(o_credit[p]) &&
         credit_balance[p] - int'(o_credit[p]) <= int'(DEPTH));
     a_push_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -372,6 +375,8 @@ module crl_mbr_read_queues
 
   a_no_handshake_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_s_arready);
+  a_no_credit_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> o_credit == '0);
   a_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_grant));
   a_grant_eligible :
@@ -382,7 +387,7 @@ module crl_mbr_read_queues
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_r == !skid_valid_r);
   a_parked_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      skid_valid_r && !push |=> skid_valid_r && $stable(
+      i_rst_n && skid_valid_r && !push |=> skid_valid_r && $stable(
       skid_id_r
   ) && $stable(
       skid_fields_r

@@ -466,10 +466,14 @@ module crl_mbr_regs
   assign o_irq = error_r && irq_enable_r && i_rst_n;
 
 `ifndef SYNTHESIS
+  // Some checks are gated by the sampled reset as well, because the simulator can miss the last
+  // reset cycle in disable iff when the bench releases the reset in the time step of the edge.
+  // After a one-cycle reset that cycle still holds the state from before the reset.
+
   // APB protocol
   a_access_follows_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_apb_psel && !i_apb_penable |=> i_apb_psel && i_apb_penable);
+      i_rst_n && i_apb_psel && !i_apb_penable |=> i_apb_psel && i_apb_penable);
 
   a_enable_after_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_penable |-> i_apb_psel && $past(
@@ -499,6 +503,9 @@ module crl_mbr_regs
   a_ready_out_of_reset :
   assert property (@(posedge i_clk) o_apb_pready == i_rst_n);
 
+  a_no_irq_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_irq);
+
   // Settings and counters
   a_one_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
@@ -506,14 +513,15 @@ module crl_mbr_regs
   ));
 
   a_error_sticky :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) error_r && !error_clear |=> error_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && error_r && !error_clear |=> error_r);
 
   a_error_write_with_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) error_write_r |-> error_r);
 
   a_read_error_recorded_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !error_r && i_rd_error |=> error_r && !error_write_r);
+      i_rst_n && !error_r && i_rd_error |=> error_r && !error_write_r);
 
   a_error_cleared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) error_r && error_clear |=> !error_r);

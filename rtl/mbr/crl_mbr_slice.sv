@@ -76,8 +76,12 @@ module crl_mbr_slice #(
     a_load_pushed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) load != '0 |-> i_push);
   end
+  // Some checks are gated by the sampled reset as well, because the simulator can miss the last
+  // reset cycle in disable iff when the bench releases the reset in the time step of the edge.
+  // After a one-cycle reset that cycle still holds the state from before the reset.
   a_head_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_pop |=> o_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && o_valid && !i_pop |=> o_valid && $stable(
       o_data
   ));
 `endif

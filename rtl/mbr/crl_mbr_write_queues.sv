@@ -582,10 +582,13 @@ module crl_mbr_write_queues
     end
   end
 
+  // Some checks are gated by the sampled reset as well, because the simulator can miss the last
+  // reset cycle in disable iff when the bench releases the reset in the time step of the edge.
+  // After a one-cycle reset that cycle still holds the state from before the reset.
   for (genvar p = 0; p < PARTS; p++) begin : g_part_checks
     a_credit_outstanding :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        credit_balance[p] >= int'(o_credit[p]) &&
+        i_rst_n |-> credit_balance[p] >= int'(o_credit[p]) &&
         credit_balance[p] - int'(o_credit[p]) <= int'(DEPTH));
     a_push_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -599,6 +602,8 @@ module crl_mbr_write_queues
 
   a_no_handshake_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_s_awready);
+  a_no_credit_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> o_credit == '0);
   a_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_grant));
   a_grant_eligible :
@@ -609,7 +614,7 @@ module crl_mbr_write_queues
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_r == !skid_valid_r);
   a_parked_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      skid_valid_r && !push |=> skid_valid_r && $stable(
+      i_rst_n && skid_valid_r && !push |=> skid_valid_r && $stable(
       skid_id_r
   ) && $stable(
       skid_fields_r
@@ -654,7 +659,7 @@ module crl_mbr_write_queues
       early_valid_r && order_fill_r == '0 |-> !o_s_wready);
   a_early_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      early_valid_r && !push |=> early_valid_r && $stable(
+      i_rst_n && early_valid_r && !push |=> early_valid_r && $stable(
       early_beat_r
   ));
   a_early_to_entry :
@@ -663,8 +668,8 @@ module crl_mbr_write_queues
       ram_wr_en && ram_wr_addr == new_index && ram_wr_data == early_beat_r);
   a_early_to_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      early_valid_r && push && new_burst |=> order_fill_r != '0 && beat_count_r == LEN_W'(1) &&
-      w_index == $past(
+      i_rst_n && early_valid_r && push && new_burst |=>
+      order_fill_r != '0 && beat_count_r == LEN_W'(1) && w_index == $past(
       new_index
   ));
   a_deferred_write :
