@@ -58,7 +58,11 @@ every write entry waiting for its beat.
        interrupt.
    * - ``test_mbr_reset``
      - A reset alone in mid-traffic, and an AR, an AW with its W and an APB access in the first
-       cycle after reset.
+       cycle after reset. Each valid towards a peer, both credit pulses and the interrupt in the
+       first cycle of reset with the peer's ready high, and the credits held after it. One-cycle
+       resets in mid-traffic at five points (plain traffic, a read or a write burst in its error
+       slot, a W beat ahead of its AW, a parked request), each followed by traffic checked by the
+       model.
    * - ``test_mbr_gate``
      - The gate-level test of ``make gate-mbr``, outside the suite.
 

@@ -23,7 +23,8 @@ for a master that ignores credits. env.up.credits[channel][part] holds the maste
 Measurements: a Request keeps the cycles of its handshakes, grant and issue, and
 env.issue_log[channel] lists (cycle, request) for every downstream address handshake.
 Resets: await env.reset(cycles, before_release=...), env.reset_release_cycle is the first
-cycle after it, env.reset_hook drives signals at exact cycles around it.
+cycle after it, env.reset_hook drives signals at exact cycles around it, and
+env.reset_entry_hook drives the peers in the first reset cycle, after they have been idled.
 
 Every cycle the engine samples the ports and the arbiter observation vectors, steps the
 reference model (crl_mbr_model.MbrModel) and checks grants, credits, registers read over APB,
@@ -651,6 +652,9 @@ class MbrEnv:
         # Called in every cycle with the reset cycles still to come, -1 out of reset, to drive
         # signals at an exact cycle around a reset
         self.reset_hook = None
+        # Called as reset is applied, after the peers are idled, to drive them in the first
+        # reset cycle
+        self.reset_entry_hook = None
         self.open = set()
         self.stats = defaultdict(int)
         self.apb_log = []
@@ -979,6 +983,8 @@ class MbrEnv:
         self.reset_signal.value = 0
         self.up.idle_bus()
         self.ctrl.idle_bus()
+        if self.reset_entry_hook is not None:
+            self.reset_entry_hook()
 
     def _reset_cycle(self, cycle):
         h = self.h
