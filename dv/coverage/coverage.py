@@ -11,7 +11,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests"))
 
-from summary import merge_coverage, read_known  # noqa: E402
+from summary import judge_run, merge_coverage, read_known  # noqa: E402
 
 # Arms of if/else, case and ?: in the lcov output. Other BRDA kinds are further
 # blocks on one line, which the line count already holds.
@@ -94,6 +94,7 @@ class BinExclusion(Exclusion):
         self.point = point.strip()
         self.bin = name.strip()
         self.tests = tests.split()
+        self.waiting = True
 
 
 def read_exclusions(path):
@@ -110,6 +111,23 @@ def read_exclusions(path):
         else:
             rtl.append(RtlExclusion(number, target, reason))
     return rtl, bins
+
+
+def judge_runs(runs, known):
+    """Failed runs, and the outcome of every test (pass, known or fail).
+
+    A test counts as a known failure only when it failed with the message listed for it, in the
+    same way as in the testbench summary.
+    """
+    failures = []
+    outcomes = {}
+    for run in runs:
+        for kind, name, detail in judge_run(run / "results.xml", known):
+            if kind == "fail":
+                failures.append(f"run failed: {name}: {detail}")
+            if kind != "note":
+                outcomes[name] = kind
+    return failures, outcomes
 
 
 def read_info(path):
@@ -181,7 +199,11 @@ def main():
     rtl_exclusions, bin_exclusions = read_exclusions(args.exclusions)
     if not Path(args.known).exists():
         problems.append(f"no known failures list: {args.known}")
-    known = read_known(args.known)
+        known = {}
+    else:
+        known = read_known(args.known)
+    failures, outcomes = judge_runs(runs, known)
+    problems += failures
     bins = merge_coverage(run / "coverage.yml" for run in runs)
     project_rtl = list((Path(__file__).resolve().parents[2] / "rtl").rglob("*.sv"))
     for exclusion in rtl_exclusions:
@@ -199,6 +221,16 @@ def main():
         for test in exclusion.tests:
             if test not in known:
                 problems.append(f"exclusion {exclusion} waits for {test}, which is not a known failure")
+                exclusion.waiting = False
+            elif test not in outcomes:
+                problems.append(f"exclusion {exclusion} waits for {test}, which did not run")
+                exclusion.waiting = False
+            elif outcomes[test] == "pass":
+                problems.append(f"exclusion {exclusion} waits for {test}, which passed")
+                exclusion.waiting = False
+            elif outcomes[test] == "fail":
+                problems.append(f"exclusion {exclusion} waits for {test}, which failed with another message")
+                exclusion.waiting = False
 
     # Lines and branches per RTL file
     rows = []
@@ -246,13 +278,13 @@ def main():
         for name, count in counts.items():
             if count:
                 continue
-            waiver = next((e for e in bin_exclusions if e.point == point and e.bin == str(name)), None)
+            waiver = next((e for e in bin_exclusions if e.point == point and e.bin == str(name) and e.waiting), None)
             if waiver:
                 waiver.used += 1
             else:
                 holes.append(f"{point}: bin '{name}' empty")
     for exclusion in bin_exclusions:
-        if not exclusion.used:
+        if exclusion.waiting and not exclusion.used:
             problems.append(f"exclusion {exclusion} matches no empty bin")
 
     line_hit = sum(row["lines"][0] for row in rows)

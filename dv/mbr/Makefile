@@ -17,7 +17,7 @@ TB_TOP := $(ROOT)/dv/mbr/tb/crl_mbr_tb_top.sv
 TESTS_DIR := $(ROOT)/dv/mbr/tests
 MODEL_DIR := $(ROOT)/dv/mbr/model
 KNOWN := $(TESTS_DIR)/known_failures.txt
-SUMMARY := $(PYTHON) $(ROOT)/dv/tests/summary.py --known $(KNOWN)
+SUMMARY := $(PYTHON) $(ROOT)/dv/tests/summary.py --known $(KNOWN) --known-doc doc/mbr/known_issues.rst
 
 # One run per module, and one per seed of the random test (MODULE.SEED)
 RANDOM_SEEDS ?= 1 2 3 4
