@@ -1,5 +1,7 @@
-"""Values each line may hold under mixed traffic racing maintenance commands."""
+"""Values each line may hold under mixed traffic racing maintenance commands, and the wait of
+reads served by a fill."""
 
+import bisect
 from functools import lru_cache
 
 try:
@@ -257,3 +259,110 @@ class SoakImage:
         for serial in [serial for serial in self.windows if serial < window.serial - 4]:
             del self.windows[serial]
         return problems
+
+
+# Retirement of reads served by a fill
+
+# The specification gives no cycle figure from a fill beat to the upstream R beats it serves,
+# so this bound is the soak's own.
+RETIRE_BOUND = 256
+
+# Kinds of request in a line's table order
+DEMAND = "demand"
+PREFETCH = "prefetch"
+PARTIAL_WRITE = "partial write"
+FULL_WRITE = "full write"
+EMPTY_WRITE = "empty write"
+
+MAY_ALLOCATE = (DEMAND, PREFETCH, PARTIAL_WRITE)
+WAITING_WRITES = (PARTIAL_WRITE, FULL_WRITE)
+
+
+class LineRequest:
+    """A request of one line, in the order requests entered the table.
+
+    answered is the cycle of a demand read's first R beat, once it has come.
+    """
+
+    __slots__ = ("enter", "kind", "answered")
+
+    def __init__(self, enter, kind, answered=None):
+        self.enter = enter
+        self.kind = kind
+        self.answered = answered
+
+
+class Retirement:
+    """How the fill that served a read was found, and how long the read waited after it."""
+
+    def __init__(self, fill, issue, primary, held_by, start, waited):
+        self.fill = fill
+        self.issue = issue
+        self.primary = primary
+        self.held_by = held_by
+        self.start = start
+        self.waited = waited
+
+    @property
+    def checked(self):
+        return self.held_by is None
+
+    def failed(self, bound=RETIRE_BOUND):
+        return self.checked and self.waited > bound
+
+
+def served_fill(enter, first_beat, fills):
+    """The last fill beat of the line before the read's first R beat, if the read entered before it.
+
+    A read that entered after that beat was a hit, or found the line already being installed.
+    """
+    index = bisect.bisect_right(fills, first_beat) - 1
+    if index < 0 or fills[index] <= enter:
+        return None
+    return fills[index]
+
+
+def write_ahead(requests, enter, fill, issue):
+    """Entry cycle of a write of the line that may have waited for the fill ahead of the read.
+
+    The request that allocated the fill's MSHR entered before the AR, and after every demand
+    read of the line answered before the fill beat, because such a read would otherwise have
+    merged. A non-empty write that entered after a request that may have allocated, and before
+    the read, may have found the fill pending. It then waits for the fill and perhaps for a WBB
+    entry, and the read waits behind it. A partial write that allocated the MSHR itself holds
+    nothing back.
+    """
+    position = bisect.bisect_left(requests, enter, key=lambda request: request.enter)
+    later_write = None
+    for request in reversed(requests[:position]):
+        answered = request.answered
+        if request.kind == DEMAND and answered is not None and answered < fill:
+            break
+        if request.kind in MAY_ALLOCATE and request.enter < issue and later_write is not None:
+            return later_write
+        if request.kind in WAITING_WRITES:
+            later_write = request.enter
+    return None
+
+
+def retirement(enter, first_beat, ahead, fills, issues, requests, ready):
+    """Retirement of one read, or None when no fill served it.
+
+    enter and first_beat are the read's entry and first R beat cycles, ahead the cycle in which
+    the read before it on its ID finished. fills and issues are the line's fill beat and AR
+    cycles, requests its LineRequest list and ready[c] the count of RREADY-high cycles before
+    cycle c. A read that entered before the fill's AR is its primary target, and one that entered
+    after it merged. The wait counts RREADY-high cycles from the later of the fill beat and ahead.
+    """
+    fill = served_fill(enter, first_beat, fills)
+    if fill is None:
+        return None
+    before = bisect.bisect_right(issues, fill) - 1
+    if before < 0:
+        raise ValueError(f"fill beat at {fill} with no AR of its line before it")
+    issue = issues[before]
+    held_by = write_ahead(requests, enter, fill, issue)
+    start = max(fill, ahead)
+    last = len(ready) - 1
+    waited = ready[min(first_beat, last)] - ready[min(start, last)]
+    return Retirement(fill, issue, enter < issue, held_by, start, waited)

@@ -1,7 +1,8 @@
-"""Unit tests of the soak image."""
+"""Unit tests of the soak image and of the retire rule."""
 
 from crl_maint_model import OP_FLUSH, OP_INVALIDATE, SCOPE_LINE, SCOPE_PARTITION, SCOPE_SLICE, Command
-from crl_soak_model import SoakImage, strobe_mask
+from crl_soak_model import (DEMAND, EMPTY_WRITE, FULL_WRITE, PARTIAL_WRITE, PREFETCH, RETIRE_BOUND, LineRequest,
+                             SoakImage, retirement, strobe_mask)
 
 LINE = 0x1000
 OTHER = 0x2040
@@ -153,3 +154,88 @@ def test_invalidate_branch_takes_versions_of_its_writes():
     # Or just before write 3, and a line that lost its writes goes back to version 0.
     assert image.memory_versions(LINE, 0xBB1111, FULL, 30) == {3}
     assert image.memory_versions(LINE, 0x1111, FULL, 30) == {0}
+
+
+# Retirement: AR at 106, fill beat at 208, RREADY high throughout
+ISSUES = [106]
+FILLS = [208]
+ALWAYS_READY = list(range(4000))
+
+
+def retire(enter, first_beat, requests, ahead=0, fills=FILLS, issues=ISSUES, ready=ALWAYS_READY):
+    return retirement(enter, first_beat, ahead, fills, issues, requests, ready)
+
+
+def two_reads():
+    return [LineRequest(100, DEMAND), LineRequest(110, DEMAND)]
+
+
+def test_primary_read_past_bound_fails():
+    found = retire(100, 1208, two_reads())
+    assert found.primary and found.fill == 208 and found.issue == 106
+    assert found.waited == 1000
+    assert found.failed()
+
+
+def test_merged_read_past_bound_fails():
+    found = retire(110, 1208, two_reads())
+    assert not found.primary
+    assert found.waited == 1000
+    assert found.failed()
+
+
+def test_reads_inside_bound_pass():
+    requests = two_reads()
+    assert not retire(100, 208 + 40, requests).failed()
+    assert not retire(110, 208 + RETIRE_BOUND, requests).failed()
+    assert retire(110, 208 + RETIRE_BOUND + 1, requests).failed()
+
+
+def test_wait_counts_ready_cycles_after_the_read_ahead():
+    requests = two_reads()
+    # The read ahead on the ID finished at 600, so only 100 cycles count.
+    found = retire(110, 700, requests, ahead=600)
+    assert found.start == 600 and found.waited == 100 and not found.failed()
+    # RREADY low from 300 to 799 leaves 200 of the 700 cycles after the fill.
+    ready = [cycle if cycle < 300 else (300 if cycle < 800 else cycle - 500) for cycle in range(4000)]
+    found = retire(100, 908, requests, ready=ready)
+    assert found.waited == 200 and not found.failed()
+
+
+def test_read_behind_write_during_fill_left_out():
+    # A full-line write entered between the primary read and the merged one.
+    requests = [LineRequest(100, DEMAND), LineRequest(104, FULL_WRITE), LineRequest(110, DEMAND)]
+    found = retire(110, 1208, requests)
+    assert found.held_by == 104 and not found.failed()
+    # The primary read has no write ahead of it.
+    assert retire(100, 1208, requests).failed()
+    # A write after a prefetch that may have allocated holds back a read before the AR too.
+    requests = [LineRequest(96, PREFETCH), LineRequest(98, PARTIAL_WRITE), LineRequest(100, DEMAND)]
+    assert retire(100, 1208, requests).held_by == 98
+
+
+def test_write_before_the_fill_keeps_the_read():
+    # Answered before the fill beat, the read at 50 came before the allocator, and so did the
+    # write at 80 with no request that may allocate between them.
+    requests = [LineRequest(50, DEMAND, answered=60), LineRequest(80, FULL_WRITE), LineRequest(100, DEMAND)]
+    assert retire(100, 1208, requests).failed()
+    # A partial write may have allocated the MSHR itself, and an empty write never waits.
+    requests = [LineRequest(50, DEMAND, answered=60), LineRequest(92, EMPTY_WRITE), LineRequest(95, PARTIAL_WRITE),
+                LineRequest(100, DEMAND)]
+    assert retire(100, 1208, requests).failed()
+    # A request that entered after the AR did not allocate, so the write behind it is not held.
+    requests = [LineRequest(50, DEMAND, answered=60), LineRequest(80, FULL_WRITE), LineRequest(107, PREFETCH),
+                LineRequest(109, FULL_WRITE), LineRequest(112, DEMAND)]
+    assert retire(112, 1208, requests).failed()
+
+
+def test_fill_of_a_read():
+    requests = [LineRequest(100, DEMAND), LineRequest(250, DEMAND), LineRequest(320, DEMAND)]
+    fills = [208, 400]
+    issues = [106, 300]
+    # A read that entered after the first fill and before the second AR is the second's primary.
+    found = retire(250, 420, requests, fills=fills, issues=issues)
+    assert found.fill == 400 and found.issue == 300 and found.primary
+    assert retire(320, 420, requests, fills=fills, issues=issues).primary is False
+    # A read answered before any fill after its entry is a hit.
+    assert retire(250, 260, requests, fills=fills, issues=issues) is None

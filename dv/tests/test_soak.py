@@ -17,7 +17,8 @@ from crl_env import (FULL_STRB, LINE_BYTES, OKAY, PERIOD_NS, SLVERR, Build, Env,
 from crl_maint_model import (OP_CLEAN, OP_FLUSH, OP_INVALIDATE, REG_MAINT_CMD, REG_MAINT_STATUS, REG_MAINT_TARGET,
                              SCOPE_LINE, SCOPE_PARTITION, SCOPE_SLICE, STATUS_BUSY, STATUS_DONE, STATUS_REFUSED,
                              command_value, target_value)
-from crl_soak_model import SoakImage
+from crl_soak_model import (DEMAND, EMPTY_WRITE, FULL_WRITE, PARTIAL_WRITE, PREFETCH, RETIRE_BOUND, LineRequest,
+                             SoakImage, retirement)
 
 REG_STASH_PART = 0x010
 REG_JOIN_CTRL = 0x014
@@ -39,12 +40,6 @@ JOIN_PART = 7
 JOIN_WAYS = 0xF000
 HOT_SETS = 6
 JOIN_SETS = 3
-
-# The specification gives no cycle figure from a fill beat to the upstream R beats it serves,
-# so this bound is the soak's own. It counts only cycles with RREADY high, after both the fill
-# beat and the R beat of the read ahead of it on its ID, and applies to reads that merged into
-# the fill's MSHR.
-RETIRE_BOUND = 256
 
 # No walk rate is specified, so this only catches a command that never completes.
 WALK_CYCLES_PER_SET = 16
@@ -183,6 +178,14 @@ def request_kind(request):
     return "full" if request.strb == FULL_STRB else "partial"
 
 
+def retire_kind(request):
+    if request.kind == "read":
+        return PREFETCH if request.user >> 22 & 1 else DEMAND
+    if not request.strb:
+        return EMPTY_WRITE
+    return FULL_WRITE if request.strb == FULL_STRB else PARTIAL_WRITE
+
+
 class SoakScoreboard(Scoreboard):
     """Checks reads against the values the soak image allows, and the retire bound."""
 
@@ -193,6 +196,8 @@ class SoakScoreboard(Scoreboard):
         self.checked = 0
         self.last_done = {}
         self.worst_retire = 0
+        self.retired = {True: 0, False: 0}
+        self.held = 0
 
     def on_read(self, request, cycle):
         super().on_read(request, cycle)
@@ -224,11 +229,13 @@ class SoakScoreboard(Scoreboard):
         super().on_r(beat, cycle)
         if request is None or not request.done.is_set():
             return
+        ahead = self.last_done.get(request.ident, 0)
+        self.last_done[request.ident] = request.done_cycle
         if request.length:
             if any(data != ZERO for _, data in request.beats):
                 self.env.fail(f"{request.describe()}: an error burst beat carries data")
             return
-        self._retire(request)
+        self._retire(request, ahead)
         token = getattr(request, "token", None)
         if token is None:
             return
@@ -249,34 +256,26 @@ class SoakScoreboard(Scoreboard):
                           f"nearest {first_difference(to_bytes(closest), data)}")
         self.soak.image.seen(token, value)
 
-    def _retire(self, request):
-        ident = request.ident
-        ahead = self.last_done.get(ident, 0)
-        self.last_done[ident] = request.done_cycle
-        # The last fill of the line before the first beat is the one that served the read. Only a
-        # read that came after that fill's AR, with no write of its line in between, is its target.
+    def _retire(self, request, ahead):
+        record = request.line_record
+        if record.kind == DEMAND:
+            record.answered = request.first_beat_cycle
         soak = self.soak
         line = request.line
-        fills = soak.mem.fills.get(line, [])
-        index = bisect.bisect_right(fills, request.first_beat_cycle) - 1
-        if index < 0 or fills[index] <= request.accept_cycle:
+        found = retirement(request.enter_cycle, request.first_beat_cycle, ahead, soak.mem.fills.get(line, []),
+                           soak.mem.ar_cycles.get(line, []), soak.line_requests[line], soak.ready_cycles)
+        if found is None:
             return
-        reads = soak.mem.ar_cycles.get(line, [])
-        before = bisect.bisect_right(reads, fills[index]) - 1
-        if before < 0 or reads[before] >= request.accept_cycle:
+        if not found.checked:
+            self.held += 1
             return
-        issued = reads[before]
-        writes = soak.write_cycles.get(line, [])
-        if bisect.bisect_right(writes, request.accept_cycle) > bisect.bisect_right(writes, issued):
-            return
-        start = max(fills[index], ahead)
-        ready = self.soak.ready_cycles
-        last = len(ready) - 1
-        waited = ready[min(request.first_beat_cycle, last)] - ready[min(start, last)]
-        self.worst_retire = max(self.worst_retire, waited)
-        if waited > RETIRE_BOUND:
-            self.env.fail(f"{request.describe()}: first R beat {waited} ready cycles after its fill beat at "
-                          f"{fills[index]} and the read ahead on its ID, bound {RETIRE_BOUND}")
+        self.retired[found.primary] += 1
+        self.worst_retire = max(self.worst_retire, found.waited)
+        if found.failed():
+            target = "primary" if found.primary else "merged"
+            self.env.fail(f"{request.describe()}: {target} read of the fill with AR at {found.issue}, first R beat "
+                          f"{found.waited} ready cycles after its fill beat at {found.fill} and the read ahead on "
+                          f"its ID at {ahead}, bound {RETIRE_BOUND}")
 
 
 class Soak:
@@ -304,7 +303,7 @@ class Soak:
         env.sb = SoakScoreboard(env, self)
         env.check_partitions()
         self.ready_cycles = [0]
-        self.write_cycles = defaultdict(list)
+        self.line_requests = defaultdict(list)
         self.requests = []
         self.accept_cycles = []
         self.last_kind = {}
@@ -378,8 +377,8 @@ class Soak:
                 image.add_owner(line, stash)
         else:
             image.add_owner(line, part)
-        if request.kind == "write":
-            self.write_cycles[line].append(cycle)
+        request.line_record = LineRequest(request.enter_cycle, retire_kind(request))
+        self.line_requests[line].append(request.line_record)
         if kind == "demand":
             prefetch_ahead = self.ar_kind.get(line) == "prefetch" and line not in self.demand_since_ar
             if prefetch_ahead and line in self.mem.reads_in_flight.values():
@@ -843,10 +842,14 @@ async def run(dut):
     await soak.check_errors()
     if not env.sb.checked:
         env.fail("no read was checked")
+    if not all(env.sb.retired.values()):
+        env.fail(f"retire bound checked on {env.sb.retired[True]} primary and {env.sb.retired[False]} merged reads")
     log.info("%d reads, %d writes, %d commands, %d occupancy polls, %d memory reads, %d write-backs, "
-             "worst wait after a fill %d ready cycles, %d reads checked, %d memory writes ordered",
+             "worst wait after a fill %d ready cycles over %d primary and %d merged reads "
+             "(%d behind a write left out), %d reads checked, %d memory writes ordered",
              env.sb.read_count, env.sb.write_count, len(soak.commands), soak.occupancy_polls, len(env.mem.read_log),
-             len(env.mem.write_log), env.sb.worst_retire, env.sb.checked, soak.ordered_writes)
+             len(env.mem.write_log), env.sb.worst_retire, env.sb.retired[True], env.sb.retired[False], env.sb.held,
+             env.sb.checked, soak.ordered_writes)
     env.record("soak worst R wait after fill (ready cycles)", env.sb.worst_retire, RETIRE_BOUND,
                env.sb.worst_retire <= RETIRE_BOUND)
     if soak.trace_file is not None:
