@@ -204,9 +204,10 @@ async def test_victim_isolation(dut):
                capacities >= STREAM_CAPACITIES)
     env.record("isolation unloaded AR to AR, cycles", floor)
     env.record("isolation victim misses timed", len(waits))
-    env.record("isolation victim MSHR wait p99 solo, cycles", solo_p99)
-    env.record("isolation victim MSHR wait max, cycles", max(waits))
-    env.record("isolation victim MSHR wait p99, cycles", p99, f"<= {WAIT_P99_TARGET}", p99 <= WAIT_P99_TARGET)
+    env.record("isolation victim AR to AR above unloaded p99 solo, cycles", solo_p99)
+    env.record("isolation victim AR to AR above unloaded max, cycles", max(waits))
+    env.record("isolation victim AR to AR above unloaded p99, cycles", p99, f"<= {WAIT_P99_TARGET}",
+               p99 <= WAIT_P99_TARGET)
     env.finish()
     if capacities < STREAM_CAPACITIES:
         env.fail(f"aggressor streamed only {capacities:.1f} slice capacities")
@@ -214,4 +215,4 @@ async def test_victim_isolation(dut):
         env.fail(f"victim hit rate {shared['hit_rate']:.2f}% with the aggressor, {solo['hit_rate']:.2f}% "
                  f"alone, target within {HIT_RATE_DROP_TARGET} points")
     if p99 > WAIT_P99_TARGET:
-        env.fail(f"victim MSHR wait p99 {p99} cycles, target {WAIT_P99_TARGET}")
+        env.fail(f"victim AR to AR p99 {p99} cycles above unloaded, MSHR wait target {WAIT_P99_TARGET}")

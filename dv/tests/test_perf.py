@@ -119,31 +119,44 @@ async def test_streaming_misses(dut):
     fills = env.mem.fill_log
     if len(fills) != misses:
         env.fail(f"{len(fills)} fills for {misses} misses")
-    steady = fills[200:-200]
-    first, last = steady[0][0], steady[-1][0]
-    rate = (len(steady) - 1) / (last - first)
+
+    # The window runs between the first and last fills of the last MSHR to be used, so every MSHR
+    # is in use throughout and the window holds whole lives of each. Fills come in bursts, so a
+    # window that cuts a round of fills short reads high.
+    first_fill = {}
+    for cycle, _, ident, _ in fills:
+        first_fill.setdefault(ident, cycle)
+    closing = max(first_fill, key=first_fill.get)
+    closing_fills = [fill for fill in fills if fill[2] == closing]
+    if len(closing_fills) < 2:
+        env.fail(f"the MSHR of ARID {closing} was used only once in the stream")
+    first, last = closing_fills[0][0], closing_fills[-1][0]
+    steady = [fill for fill in fills if first < fill[0] <= last]
+    rate = len(steady) / (last - first)
     latency = max(cycles for _, _, _, cycles in steady)
 
     # ARID is the MSHR index, so the interval between two reads with one ARID is the whole life
     # of an MSHR at the ports, from its read to the read of its next allocation.
     reuse = []
     last_issue = {}
+    read_first, read_last = first - closing_fills[0][3], last - closing_fills[-1][3]
     for cycle, _, ident in env.mem.read_log:
-        if ident in last_issue and first <= last_issue[ident] and cycle <= last:
+        if read_first < cycle <= read_last:
             reuse.append(cycle - last_issue[ident])
         last_issue[ident] = cycle
     if not reuse:
         env.fail("no MSHR was used twice in the steady part of the stream")
     life = sum(reuse) / len(reuse)
-    dut._log.info("streaming %.4f lines per cycle, AR to fill beat %d cycles, MSHR life min %d mean %.1f "
-                  "cycles, %d MSHRs over that life give %.4f", rate, latency, min(reuse), life,
-                  env.build.mshrs, env.build.mshrs / life)
+    dut._log.info("streaming %.4f lines per cycle over %d fills, AR to fill beat %d cycles, MSHR life min %d "
+                  "mean %.2f max %d cycles, %d MSHRs over that life give %.4f", rate, len(steady), latency,
+                  min(reuse), life, max(reuse), env.build.mshrs, env.build.mshrs / life)
     crl_cov.sample_review("DR-10 streaming")
     env.record("streaming misses, lines per cycle", round(rate, 4), f">= {STREAM_TARGET}",
                rate >= STREAM_TARGET)
     env.record("downstream AR to fill beat, max cycles", latency)
-    env.record("MSHR life between reads of one ARID, mean cycles", round(life, 1))
+    env.record("MSHR life between reads of one ARID, mean cycles", round(life, 2))
     env.record("MSHR life between reads of one ARID, min cycles", min(reuse))
+    env.record("MSHR life between reads of one ARID, max cycles", max(reuse))
     env.finish()
     if rate < STREAM_TARGET:
         env.fail(f"streaming {rate:.4f} lines per cycle, target {STREAM_TARGET}")
