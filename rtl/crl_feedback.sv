@@ -333,6 +333,9 @@ module crl_feedback
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_throttle_valid |=> !o_throttle_valid);
 
+    a_no_strobe_in_reset :
+    assert property (@(posedge i_clk) !i_rst_n |-> !o_throttle_valid);
+
     a_levels_sent_with_strobe :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
         i_rst_n

@@ -828,8 +828,14 @@ module crl_read_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_data_bypass |=> head_now == $past(
       next_head_check
   ));
+  // Head bits formed in a reset cycle still come from the state before it, so in the first
+  // cycle after a reset we expect the cleared bits instead
   a_late_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_now == $past(next_head_check));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_now == ($past(
+      i_rst_n
+  ) ? $past(
+      next_head_check
+  ) : '0));
   a_issue_successor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_hands_over |-> issue_pass == entry_mask_t'(1) << next_r[issue_index]);

@@ -234,6 +234,9 @@ module crl_regs_status
   ) |-> $past(
       i_maint_request && !i_maint_start
   ));
+
+  a_no_irq_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_irq);
 `endif
 
 endmodule

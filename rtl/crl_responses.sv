@@ -332,6 +332,8 @@ module crl_responses
 
   // Assertions
 `ifndef SYNTHESIS
+  a_no_rvalid_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_s_rvalid);
   a_r_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_s_rvalid && !i_s_rready |=> o_s_rvalid && $stable(

@@ -181,6 +181,9 @@ module crl_wbb_drain
 
   assign check_off = !i_rst_n || !reset_seen;
 
+  a_no_write_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_m_awvalid && !o_m_wvalid);
+
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (check_off)
       o_m_awvalid && !i_m_awready |=> o_m_awvalid && $stable(

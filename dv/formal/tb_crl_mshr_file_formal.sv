@@ -117,6 +117,8 @@ module tb_crl_mshr_file_formal;
   int allocs;
   int merges;
   int beats;
+  int resets;
+  int short_resets;
 
   function automatic int pick_tracker();
     int start;
@@ -227,6 +229,16 @@ module tb_crl_mshr_file_formal;
 
   // Handshakes seen before the clock edge
   task automatic observe();
+    // A reset drops every command, read and slot, whatever the inputs of its cycle
+    if (!rst_n) begin
+      tracker_busy = '0;
+      marker_due   = '0;
+      mem_id.delete();
+      mem_delay.delete();
+      inval_pending = '0;
+      r_hold = 1'b0;
+      return;
+    end
     if (cmd_valid && cmd.read_target) tracker_busy[cmd.tracker] = 1'b1;
     if (cmd_valid && cmd.cmd == MSHR_ALLOC) begin
       marker_due[cmd.index] = !cmd.no_allocate;
@@ -254,8 +266,15 @@ module tb_crl_mshr_file_formal;
     if (inval_done_valid) inval_pending[inval_done_slot] = 1'b0;
   endtask
 
+  // Cycles of normal traffic before the next reset
+  function automatic int reset_gap();
+    return $urandom_range(1200, 200);
+  endfunction
+
   initial begin
     int seed;
+    int reset_at;
+    int reset_left;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 4000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -284,25 +303,44 @@ module tb_crl_mshr_file_formal;
     allocs = 0;
     merges = 0;
     beats = 0;
+    resets = 0;
+    short_resets = 0;
+    reset_left = 0;
     track_tracker = tracker_idx_t'($urandom_range(POOL - 1));
     track_byte = OFFSET_W'($urandom_range(63));
     for (int m = 0; m < MSHRS; m++) line_of[m] = '0;
 
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
+    reset_at = reset_gap();
+
+    // Resets of one cycle in the middle of the traffic, and now and then a longer one. The
+    // inputs of a reset cycle still follow the state from before it, as in the slice.
     for (int c = 0; c < cycles; c++) begin
+      if (c == reset_at) begin
+        rst_n = 1'b0;
+        reset_left = ($urandom_range(3) == 0) ? $urandom_range(3, 2) : 1;
+        resets++;
+        if (reset_left == 1) short_resets++;
+      end
       drive_command();
       drive_markers();
       drive_memory();
       #5 observe();
       @(posedge clk);
       #1;
+      if (!rst_n && --reset_left == 0) begin
+        rst_n = 1'b1;
+        reset_at = c + 1 + reset_gap();
+      end
     end
     cmd_valid = 1'b0;
 
-    $display("allocs %0d, merges %0d, beats %0d, tracked deliveries %0d", allocs, merges, beats,
-             track_count);
+    $display(
+        "allocs %0d, merges %0d, beats %0d, tracked deliveries %0d, resets %0d (%0d of one cycle)",
+        allocs, merges, beats, track_count, resets, short_resets);
     if (track_count == 0 || merges == 0) $error("traffic never reached the tracked target");
+    else if (short_resets == 0) $error("no reset of one cycle in the run");
     else $display("TEST PASSED");
     $finish;
   end

@@ -69,6 +69,8 @@ module tb_crl_read_tracker_formal;
   int issued;
   int bypassed;
   int released;
+  int resets;
+  int short_resets;
 
   task automatic drive();
     int e;
@@ -122,6 +124,13 @@ module tb_crl_read_tracker_formal;
   endtask
 
   task automatic observe();
+    // A reset drops every read, whatever the inputs of its cycle
+    if (!rst_n) begin
+      busy = '0;
+      waiting = '0;
+      sent = '0;
+      return;
+    end
     if (alloc_valid) begin
       busy[free_index] = 1'b1;
       waiting[free_index] = !alloc.error;
@@ -145,8 +154,15 @@ module tb_crl_read_tracker_formal;
     end
   endtask
 
+  // Cycles of normal traffic before the next reset
+  function automatic int reset_gap();
+    return $urandom_range(1200, 200);
+  endfunction
+
   initial begin
     int seed;
+    int reset_at;
+    int reset_left;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 4000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -169,19 +185,38 @@ module tb_crl_read_tracker_formal;
     issued = 0;
     bypassed = 0;
     released = 0;
+    resets = 0;
+    short_resets = 0;
+    reset_left = 0;
     for (int e = 0; e < ENTRIES; e++) part_of[e] = '0;
 
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
+    reset_at = reset_gap();
+
+    // Resets of one cycle in the middle of the traffic, and now and then a longer one. The
+    // inputs of a reset cycle still follow the state from before it, as in the slice.
     for (int c = 0; c < cycles; c++) begin
+      if (c == reset_at) begin
+        rst_n = 1'b0;
+        reset_left = ($urandom_range(3) == 0) ? $urandom_range(3, 2) : 1;
+        resets++;
+        if (reset_left == 1) short_resets++;
+      end
       drive();
       #4 observe();
       @(posedge clk);
       #1;
+      if (!rst_n && --reset_left == 0) begin
+        rst_n = 1'b1;
+        reset_at = c + 1 + reset_gap();
+      end
     end
 
-    $display("issued %0d, bypassed %0d, released %0d", issued, bypassed, released);
+    $display("issued %0d, bypassed %0d, released %0d, resets %0d (%0d of one cycle)", issued,
+             bypassed, released, resets, short_resets);
     if (issued == 0 || bypassed == 0 || released == 0) $error("traffic never sent a read");
+    else if (short_resets == 0) $error("no reset of one cycle in the run");
     else $display("TEST PASSED");
     $finish;
   end
