@@ -623,15 +623,7 @@ class Env:
         # A beat sampled on the edge that asserted reset still belongs to the old traffic, so the
         # monitors get one edge to pass it on before the scoreboard is cleared.
         await ClockCycles(self.clock, 1)
-        self.up.clear()
-        self.mem.clear()
-        self.sb.clear()
-        self.parked = {"ar": None, "aw": None}
-        if self.model is not None:
-            self.model.reset(memory=dict(self.mem.lines))
-        if self.partitions is not None:
-            self.partitions.clear()
-        self.init_done_cycle = None
+        self.discard_traffic()
         await ClockCycles(self.clock, cycles - 2)
         if before_release is not None:
             before_release()
@@ -645,6 +637,34 @@ class Env:
             self.check_outputs("after reset", must_be_low=False)
         if wait_init:
             await self.wait_init()
+
+    async def reset_one_cycle(self, wait_init=True):
+        """Reset sampled low by exactly one rising edge, lowered and raised at falling edges."""
+        await FallingEdge(self.clock)
+        self.reset_signal.value = 0
+        await RisingEdge(self.clock)
+        self.discard_traffic()
+        await FallingEdge(self.clock)
+        self.check_outputs("in reset", must_be_low=True)
+        self.reset_signal.value = 1
+        self.reset_release_cycle = self.cycle + 1
+        for _ in range(2):
+            await FallingEdge(self.clock)
+            self.check_outputs("after reset", must_be_low=False)
+        if wait_init:
+            await self.wait_init()
+
+    def discard_traffic(self):
+        """Forget every transaction in flight, as the reset does, and restart the model from memory."""
+        self.up.clear()
+        self.mem.clear()
+        self.sb.clear()
+        self.parked = {"ar": None, "aw": None}
+        if self.model is not None:
+            self.model.reset(memory=dict(self.mem.lines))
+        if self.partitions is not None:
+            self.partitions.clear()
+        self.init_done_cycle = None
 
     def check_outputs(self, when, must_be_low):
         """Control outputs must be known after reset, and low while it is held."""
