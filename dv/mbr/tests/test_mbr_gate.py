@@ -31,7 +31,7 @@ CONTROL_OUTPUTS = (
 # Valids and readies that the reset input holds low
 GATED_OUTPUTS = (
     "o_s_awready", "o_s_wready", "o_s_bvalid", "o_s_arready", "o_s_rvalid", "o_m_awvalid", "o_m_wvalid",
-    "o_m_bready", "o_m_arvalid", "o_m_rready", "o_apb_pready",
+    "o_m_bready", "o_m_arvalid", "o_m_rready", "o_apb_pready", "o_rd_credit", "o_wr_credit", "o_irq",
 )
 ADDRESS_FIELDS = ("addr", "len", "size", "burst", "lock", "cache", "prot", "qos", "user")
 PAYLOADS = {
