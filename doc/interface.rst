@@ -193,8 +193,8 @@ channels follow the AXI4 and APB4 handshake rules.
      - out
      - 4
      - Partition of the MSHR that owns the read. This is the partition of the request that
-       allocated the MSHR: its requester's partition, or the stash partition for a stash write
-       and the join partition for a join build. Requests that merge later, a demand merge that
+       allocated the MSHR: its requester's partition, the join partition for a join build, or the
+       stash partition for any other stash write. Requests that merge later, a demand merge that
        promotes a prefetch among them, leave it unchanged.
    * - i_m_rvalid, o_m_rready
      - in, out
@@ -330,11 +330,12 @@ a skid register (see Requests) is discarded by the reset like every other transa
 After reset the slice clears its tag and state arrays, and the predictor counters, in an init walk.
 The walk takes SETS cycles (2,048 at full size), or 2,048 cycles in a smaller build with the
 predictor, because the 16,384 counters are cleared eight a cycle. The upstream AW, W and AR channels
-stay not ready and the downstream channels stay idle until the walk has ended, and STATUS.INIT_DONE
-is then set. ARREADY and AWREADY rise one cycle after the walk has ended. A request that is held
-valid from the first cycle after reset is accepted in the first cycle the channel becomes ready and
-is handled exactly like any later one. From then on the slice behaves as an empty cache. The registers work from the
-first cycle after reset, during the walk as well.
+stay not ready and the downstream channels stay idle until the walk has ended. Counting the first
+cycle after reset as cycle 0, STATUS.INIT_DONE reads 1 from cycle N, where N is the length of the
+walk, and ARREADY and AWREADY are high from cycle N + 1 (cycles 2,048 and 2,049 at full size). A
+request that is held valid from the first cycle after reset is accepted in the first cycle the
+channel becomes ready and is handled exactly like any later one. From then on the slice behaves as
+an empty cache. The registers work from the first cycle after reset, during the walk as well.
 
 Requests
 --------
@@ -470,10 +471,11 @@ RRIP (SRRIP) as follows.
   minus the largest candidate RRPV, and the lowest-numbered candidate that then has RRPV 3 is the
   victim. Ways that are not candidates never age.
 
-For example, sixteen reads to different lines of one empty set fill ways 0 to 15 in order, each at
-RRPV 2. If lines 0 and 5 are then read again, ways 0 and 5 drop to RRPV 0. The next miss ages every
-way by 1, leaving ways 0 and 5 at 1 and the rest at 3, and evicts way 1. The following thirteen
-misses take ways 2, 3, 4 and 6 to 15 without further ageing.
+For example, in the lean build, or with nonzero predictor counters, sixteen reads to different
+lines of one empty set fill ways 0 to 15 in order, each at RRPV 2. If lines 0 and 5 are then read
+again, ways 0 and 5 drop to RRPV 0. The next miss ages every way by 1, leaving ways 0 and 5 at 1 and
+the rest at 3, and evicts way 1. The following thirteen misses take ways 2, 3, 4 and 6 to 15 without
+further ageing.
 
 A dirty victim is written back to memory as a full line. A clean victim is dropped without a
 memory access.
@@ -484,11 +486,11 @@ Insertion predictor
 The predictor has 16,384 3-bit counters, cleared by the init walk. The counter for a request is
 indexed by a partition above a 10-bit fold of its signature (signature[9:0] XOR signature[13:10]).
 The partition is the one that will own the line, which is the join partition for a join build and
-the stash partition for a stash write. An allocation inserts at RRPV 3 when that counter is zero and
-at RRPV 2 otherwise. A line keeps the signature and owner it was allocated with, and they index its
-counter from then on. The counter is incremented by the line's first demand hit and decremented when
-the line is evicted by an allocation with its reuse bit clear. The build without the predictor always
-inserts at RRPV 2.
+the stash partition for any other stash write. An allocation inserts at RRPV 3 when that counter is
+zero and at RRPV 2 otherwise. A line keeps the signature and owner it was allocated with, and they
+index its counter from then on. The counter is incremented by the line's first demand hit and
+decremented when the line is evicted by an allocation with its reuse bit clear. The build without
+the predictor always inserts at RRPV 2.
 
 Counters saturate at 0 and 7, and updates are applied in T3 order, so none is lost when ops train one
 counter in consecutive cycles. An op's counter is read when the op is at T0. It reflects every update
@@ -679,12 +681,16 @@ the write, while misses in flight fill the ways they were given.
 
 A partition may take an MSHR while it holds fewer than MSHR_RESERVE, or while the free MSHRs
 outnumber the other partitions' unmet reservations. The MSHR_RESERVE values must add up to less than
-MSHRS. At most 12 MSHRs hold prefetches, and no partition holds more than 12 WBB entries. WEIGHT
-sets the partition's share of issue slots, and a weight of zero counts as one.
+MSHRS. A demand miss waits for an MSHR from the first decision at T3 that finds no free MSHR its
+partition may take until its MSHR is allocated. A miss of a partition that holds fewer MSHRs than
+its MSHR_RESERVE never waits, as long as no MSHR_RESERVE has been raised since every MSHR was last
+free. At most 12 MSHRs hold prefetches, and no partition holds more than 12 WBB entries. WEIGHT sets
+the partition's share of issue slots, and a weight of zero counts as one.
 
 A stash write that misses allocates in the partition named by STASH_PART, and that partition owns
-the line. A full-line stash write reads nothing from memory. A stash write that hits updates the
-line in place and leaves its owner unchanged.
+the line. A stash write with join_build set allocates as a join build. A full-line stash write
+reads nothing from memory. A stash write that hits updates the line in place and leaves its owner
+unchanged.
 
 Join partition
 ~~~~~~~~~~~~~~
@@ -695,8 +701,8 @@ join partition whatever their AxUSER partition. No other allocation uses a join 
 of any kind evicts a join line, so a join build that finds the join ways of its set full does not
 allocate. The other partition rules apply to a join build as to a request of the join partition, and
 its hits and misses are still counted against its AxUSER partition. Software releases join lines with
-an invalidate or flush of the join partition. In a build without the join partition, join_build is
-ignored.
+an invalidate or flush of the join partition. While JOIN_CTRL.ENABLE is clear, and in a build
+without the join partition, join_build is ignored.
 
 For example, with partition 9 as the join partition and its WAY_MASK at 0xF000, a join build from
 partition 2 that misses in an empty set allocates way 12, owned by partition 9. An ordinary miss of
@@ -786,7 +792,7 @@ The following special cases apply:
 * The evaluation takes 20 cycles, and an interval cannot end while one is running, so after the
   first interval an FB_INTERVAL below 20 behaves as 20.
 * A new nonzero FB_INTERVAL applies to the interval in progress, which ends as soon as it has
-  lasted the new length, or at once if it already has.
+  lasted the new length. If it already has, it ends with the access-phase cycle of the write.
 * While FB_INTERVAL is zero, nothing is counted, the filters stay empty and the levels and
   the copied counts keep their values. A nonzero value written later starts a new first interval.
 * The percentages and FB_MIN_LEVEL are read during the evaluation, so a change within 20 cycles

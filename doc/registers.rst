@@ -95,7 +95,7 @@ Global registers
      - COUNTER_CLEAR
      - WO
      - none
-     - Any write clears every partition counter. Reads return zero.
+     - Any write, whatever its PSTRB, clears every partition counter. Reads return zero.
    * - 0x020
      - ERROR_STATUS
      - W1C
@@ -167,7 +167,7 @@ Error status
 
 Writing 1 to a bit clears it, and writing 0 leaves it alone. Only byte lane 0 matters for the clear. An error reported in the same cycle as the clear wins, so the bit stays set and no error is lost.
 
-The failing line address is captured only when no ERROR_STATUS bit stays set, so it always belongs to the first error since the status was last cleared. If a write error and a fill error arrive in the same cycle, the write error's address is taken. For example, after a fill error at 0x1234_5680 and a later write error, ERROR_STATUS reads 0x3 and the address registers still read 0x1234_5680 until both bits are cleared.
+The failing line address is captured only when no ERROR_STATUS bit stays set, so it always belongs to the first error since the status was last cleared. An error in the cycle of a clear that leaves no other bit set is the first since the clear, and its address is captured. If a write error and a fill error arrive in the same cycle, the write error's address is taken. For example, after a fill error at 0x1234_5680 and a later write error, ERROR_STATUS reads 0x3 and the address registers still read 0x1234_5680 until both bits are cleared.
 
 Maintenance engine
 ~~~~~~~~~~~~~~~~~~

@@ -532,7 +532,8 @@ that disagrees with AWLEN shifts the beats onto the following writes.
 One case takes a cycle more. When a write enters a full queue in the cycle in which that queue's
 head issues (only a master that ignores credits can do this), the new entry is the slot whose beat
 is being read out. Its own beat, if it came with the AW or was the early beat, is written one cycle
-later, and WREADY is low for that cycle.
+later, and WREADY is low for that cycle. This applies to a normal write. The beats of a burst are
+dropped, and WREADY stays high.
 
 Eligibility
 ~~~~~~~~~~~

@@ -40,7 +40,8 @@ with both entries full and its head issuing in cycle 8, while a parked write of 
 in and its beat is in the early register. The new entry reuses the slot that is read out in cycle
 8, so the beat stays in the early register for cycle 8 and is stored at the end of cycle 9. WREADY
 is low in cycle 9, and the write can issue from cycle 10. The model applies the same delay to the
-first beat of a burst, which is dropped one cycle later.
+first beat of a burst, which is dropped one cycle later. The RTL drops that beat at once and keeps
+WREADY high, so the model holds WREADY low for one cycle where the RTL does not.
 
 Checks
 ------
