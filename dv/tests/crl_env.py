@@ -629,14 +629,7 @@ class Env:
             before_release()
         await RisingEdge(self.clock)
         await FallingEdge(self.clock)
-        self.check_outputs("in reset", must_be_low=True)
-        self.reset_signal.value = 1
-        self.reset_release_cycle = self.cycle + 1
-        for _ in range(2):
-            await FallingEdge(self.clock)
-            self.check_outputs("after reset", must_be_low=False)
-        if wait_init:
-            await self.wait_init()
+        await self.release_reset(wait_init)
 
     async def reset_one_cycle(self, wait_init=True):
         """Reset sampled low by exactly one rising edge, lowered and raised at falling edges."""
@@ -645,6 +638,11 @@ class Env:
         await RisingEdge(self.clock)
         self.discard_traffic()
         await FallingEdge(self.clock)
+        await self.release_reset(wait_init)
+
+    async def release_reset(self, wait_init):
+        """Check the outputs in the last reset cycle, raise the reset at this falling edge and check
+        them in the two cycles after."""
         self.check_outputs("in reset", must_be_low=True)
         self.reset_signal.value = 1
         self.reset_release_cycle = self.cycle + 1
