@@ -81,8 +81,9 @@ Test names are cocotb tests in ``dv/tests`` run by ``make test``, and model runs
    * - DR-10
      - An MSHR held through the whole fill gives 0.45 lines per cycle, short of 0.47.
      - major
-     - The MSHR frees two cycles after its fill beat, and a fill slot finishes the work. About 0.46
-       lines per cycle remain with a 102-cycle memory, which is stated in the known issues.
+     - The MSHR frees two cycles after its fill beat, and a fill slot finishes the work. With a
+       102-cycle memory 0.4528 lines per cycle remain (``make test``), which is stated in the
+       known issues.
      - ``test_streaming_misses``
    * - DR-11
      - A flush reports done while a victim waits in the WBB, or before a held write reached T3.

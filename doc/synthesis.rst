@@ -153,8 +153,8 @@ columns are the runs of that release, for comparison.
      - Release 1.0, full size
      - Release 1.0, layout size
    * - Cells
-     - 407,254
-     - 335,861
+     - 408,778
+     - 334,680
      - 406,055
      - 335,316
    * - Flops
@@ -173,28 +173,28 @@ columns are the runs of that release, for comparison.
      - 377
      - 143
    * - Area (um2)
-     - 887,501
-     - 161,045
+     - 887,520
+     - 160,997
      - 887,274
      - 160,876
    * - Worst slack (ps)
-     - -144
-     - -151
+     - -72
+     - -57
      - -120
      - -67
    * - Total negative slack (ps)
-     - -1,498
-     - -1,720
+     - -911
+     - -270
      - -1,421
      - -1,552
    * - Failing endpoints
-     - 21
-     - 20
+     - 48
+     - 11
      - 32
      - 36
    * - Layout estimate (ps)
-     - +13
-     - +19
+     - +38
+     - +3
      - +11
      - +25
 
@@ -211,65 +211,65 @@ Worst slack and failing endpoints of each unit. A path belongs to the unit of it
      - Release 1.0, full size (ps)
      - Release 1.0, layout size (ps)
    * - u_ingress
-     - +293
+     - +47
      - 0
-     - +304
+     - +362
      - 0
      - -97
      - +51
    * - u_tag_pipe
-     - +98
-     - 0
-     - +40
+     - -37
+     - 32
+     - +94
      - 0
      - +105
      - +78
    * - u_mshr_file
-     - -80
+     - -42
      - 1
-     - +240
+     - +274
      - 0
      - +176
      - +51
    * - u_data_banks
-     - +23
+     - +236
      - 0
-     - +204
+     - +238
      - 0
      - -34
      - +43
    * - u_wbb
-     - -144
-     - 20
-     - -151
-     - 20
+     - -72
+     - 12
+     - -57
+     - 9
      - -51
      - -53
    * - u_responses
-     - +82
+     - +46
      - 0
-     - +60
-     - 0
+     - -12
+     - 2
      - -120
      - -10
    * - u_regs
-     - +156
-     - 0
-     - +126
+     - -20
+     - 3
+     - +251
      - 0
      - +210
      - +261
    * - top
-     - +93
+     - +222
      - 0
-     - +72
+     - +298
      - 0
      - +71
      - -67
    * - ports
-     - +971
+     - +967
      - 0
-     - +966
+     - +976
      - 0
      - +969
      - +966
@@ -278,15 +278,24 @@ The paths that fail on the current RTL are these:
 
 * WBB, at both sizes. From the MSHR file's T3 command register (``cmd_r``, full size) or its
   allocation flag (``alloc_r``, layout size) through the reservation of a write-back slot into the
-  WBB's preparation of its next free entry (``u_wbb.u_entries.free_index_r``), 20 endpoints.
+  WBB's preparation of its next free entry (``u_wbb.u_entries.free_index_r`` and
+  ``free_onehot_r``), 12 endpoints down to -72 ps at full size and 9 down to -57 ps at the layout
+  size.
+* Tag pipeline, at full size. From the T4 state write enable (``t4_state_we_r``) into the
+  maintenance op's count of the lines it invalidates in each partition, which T2 registers for T3
+  (``u_tag_pipe.u_decision.u_maint.counts_r``), 32 endpoints down to -37 ps.
 * MSHR file, at full size. From the T3 command register into the AR queue's count
-  (``u_ar_queue.count_r``), one endpoint at -80 ps.
+  (``u_mshr_file.u_ar_queue.count_r``), one endpoint at -42 ps.
+* Registers, at full size. From the APB address (``i_apb_paddr``) through the read mux into the
+  read data register (``u_regs.prdata_r``), three endpoints down to -20 ps.
+* Responses, at the layout size. From the read tracker's bypass head (``bypass_head_r``) into the
+  buffer read stage (``u_responses.inflight_r``), two endpoints at -12 ps.
 
-The read tracker's new-head path and the ingress issue choice, which led the release runs, now
-meet timing with over 80 ps to spare. A build at a higher effort with buffer trees on nets of eight
-loads or more, as the regulator uses, gave -183 ps at full size and -118 ps at the layout size on
-the same RTL, so the slice keeps the default settings. The slack of the report moves by up to
-200 ps between builds of nearly identical RTL.
+The read tracker's new-head path and the ingress issue choice, which led the release runs, meet
+timing at both sizes, with at least 46 ps to spare at full size. On an earlier RTL, a build at a
+higher effort with buffer trees on nets of eight loads or more, as the regulator uses, gave
+-183 ps at full size and -118 ps at the layout size, so the slice keeps the default settings. The
+slack of the report moves by up to 200 ps between builds of nearly identical RTL.
 
 The paths that failed in the release 1.0 runs were these:
 
@@ -299,9 +308,8 @@ The paths that failed in the release 1.0 runs were these:
   decision into the state of the WBB entries, a bank's result queue and the engine's record of
   recorded fills (``fill_wait_r``).
 
-The best figures of earlier versions of the RTL were -109 ps at full size and +6 ps at the
-layout size, the latter before the bounded walk's WBB claim was added. The spread between
-versions is described below.
+The best figure of an earlier version of the RTL at the layout size was +6 ps, before the bounded
+walk's WBB claim was added. The spread between versions is described below.
 
 The units keep the late decisions away from wide logic. Counters that T3 changes store the T3
 event in a register and count it one cycle later, while the limits are compared one cycle ahead
@@ -353,11 +361,14 @@ lean builds).
 * Feedback and maintenance engine. The feedback products are registered as sum and carry
   vectors, and their compare uses one carry chain. The engine works out its next state for no
   report, a replayed op and a decided op, and the late T3 report only selects one of the three.
+* Outputs. RVALID, the downstream AWVALID and WVALID, the throttle strobe and the interrupt are
+  ANDed with the reset input, which puts one gate on each of these outputs and adds no cycle.
 
-A version that showed an MSHR free already in the cycle of its take, which raised the streaming
-rate from 0.455 to 0.464 lines per cycle, was withdrawn. Its block register then started most of
-the failing paths, and ``make synth`` gave -152 ps (total -21,550 ps) and ``make synth-small``
--176 ps (total -26,478 ps) with it.
+A version that showed an MSHR free already in the cycle of its take, one cycle earlier than now,
+was withdrawn. Its block register started most of the failing paths, and on that earlier RTL
+``make synth`` gave -152 ps (total -21,550 ps) and ``make synth-small`` -176 ps (total
+-26,478 ps). The Known issues document, under Missed targets, gives the streaming rate of the
+current RTL and the bound that the MSHR release sets.
 
 The synthesis tool relaxes the whole clock once one path misses it by far, so the slack of a unit
 moves by up to about 200 ps from one version of the RTL to the next, even where that unit's RTL
@@ -399,19 +410,20 @@ requests per cycle).
 
 No path is left from an input port to an output port. A path from an upstream input to an
 upstream output could have at most 953 ps of slack (2,353 ps less 700 ps of input delay and 700 ps
-of output delay, and less still for the memory and APB ports). In the release runs every output
-endpoint has more than that: at least 969 ps in ``make synth`` (``o_s_bid``, from the write
-queue's response pointer) and 966 ps in ``make synth-small`` (``o_s_wready``). WREADY is made from
-registers and ``i_rst_n``, whose paths are false paths in synthesis.
+of output delay, and less still for the memory and APB ports). On the current RTL every output
+endpoint has more than that: at least 967 ps in ``make synth`` and 976 ps in ``make synth-small``,
+both at ``o_s_bid`` from the write queue's response pointer (969 ps and 966 ps in the release
+runs). WREADY and the valids and readies that the reset input holds low are made from registers
+and ``i_rst_n``, whose paths are false paths in synthesis.
 
 Layout
 ------
 
 The slice is laid out at the layout size (256 sets, 16 MSHRs, with the predictor, the join
 partition and the prefetch feedback in), from the same RTL and file lists as ``make synth``.
-The full size has about 380,000 cells and 377 macros, so the layout size is the one that goes
-through place and route. At 312,000 cells it is still far past 40,000, and it is laid out whole
-rather than unit by unit. ``make pnr`` runs ``make synth-small`` and hands its netlist to the
+The full size has about 409,000 cells and 377 macros, so the layout size is the one that goes
+through place and route. At about 335,000 cells it is still far past 40,000, and it is laid out
+whole rather than unit by unit. ``make pnr`` runs ``make synth-small`` and hands its netlist to the
 stock OpenROAD-flow-scripts flow, which takes it from floorplan to GDS with the settings in
 ``syn/config.mk`` and the SDC above. The flow does not synthesize again. The run
 writes to ``build/pnr`` and ends with ``syn/pnr_table.py``, which prints the results table. The
@@ -454,51 +466,46 @@ second run), which crowded the routing.
 Results
 ~~~~~~~
 
-Two runs were made on the current RTL, each one ``make pnr`` from a clean build folder. The
-seventh, with the settings of the sixth, routed with no DRC violation and met setup at both
-corners, but ended with -3 ps of hold slack at the slow corner. The eighth repairs hold to a
-margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) and closes:
+One ``make pnr`` from a clean build folder was run on the current RTL, with the settings in
+``syn/config.mk``. It routes with no DRC violation and no unrouted net and meets setup and hold at
+both corners. The hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in
+``syn/config.mk``), because a run on an earlier RTL with no margin ended with -3 ps of hold slack
+at WC.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 50 50
 
    * - Figure (``make pnr``)
-     - Seventh run
-     - Eighth run
+     - Current RTL
    * - Setup, worst and total, WC (ps)
-     - +471, 0
-     - +473, 0
+     - +416, 0
    * - Setup, worst, BC (ps)
-     - +623
-     - +624
+     - +674
    * - Hold, worst, WC (ps)
-     - -3
-     - +13
+     - +25
    * - Hold, worst, BC (ps)
-     - +12
-     - +14
+     - +17
    * - Router DRC violations
-     - 0
      - 0
    * - Unrouted nets
      - 0
-     - 0
    * - Standard cells
-     - 393,946
-     - 395,915
+     - 387,343
    * - Macros
      - 143
-     - 143
    * - Core area, utilization
-     - 363,273 um2, 46.6%
-     - 363,273 um2, 46.6%
+     - 363,045 um2, 46.3%
    * - Run time on 4 threads
-     - 12 min 50 s
-     - 16 min 55 s, beside a CI run
+     - 29 min 0 s (1,740 s), beside a layout of the regulator, a synthesis and several test runs
 
-The runs below were made on earlier RTL. The layout closed on the release RTL. The sixth run, one ``make pnr`` from a clean build folder
-with the settings now in ``syn/config.mk``, routes with no DRC violation and no unrouted net, and
+The hook found the earliest flop clock pin 361.6 ps after the clock root. The worst setup path at
+WC runs from ``i_m_bid`` into the WBB's next free entry (``u_wbb.u_entries.free_index_r``), and
+the worst hold path, at BC, from a data bank's write-data register into its macro.
+
+The runs below were made on earlier RTL. The layout closed on the release RTL. The sixth run, one
+``make pnr`` from a clean build folder with the settings now in ``syn/config.mk`` apart from the
+hold margin, routes with no DRC violation and no unrouted net, and
 meets setup and hold at both corners. The fourth and fifth runs had the same settings and closed
 on the RTL before the last round of timing changes. The fourth stopped once at the clock tree step
 on a fault in the new hook and was resumed from there after the fix. The first three runs had
@@ -660,10 +667,10 @@ fails the target.
      - Result
      - Run time
      - Notes
-   * - Routed, eighth run (current RTL)
+   * - Routed, current RTL
      - equivalent (exit 0)
-     - 3 min 32 s
-     - 143 macros compared at their pins, registers free, on 4 threads beside a CI run
+     - 6 min 16 s
+     - 143 macros compared at their pins, registers free, on 4 threads beside other runs
    * - Routed, sixth run (release RTL)
      - equivalent (exit 0)
      - 4 min 26 s
@@ -680,8 +687,9 @@ fails the target.
      - 143 macros compared at their pins, registers free
    * - Synthesized (``make synth-small``), current RTL
      - equivalent (exit 0)
-     - 3 min 5 s
-     - the same job on 4 threads, beside a CI run
+     - 4 min 24 s
+     - the same job with ``EQUIV_NETLIST`` set to the synthesis netlist, on 4 threads beside
+       other runs
    * - Synthesized (``make synth-small``), earlier RTL
      - equivalent (exit 0)
      - 7 min 48 s
@@ -737,7 +745,7 @@ offer even while its valid was low, so unknown fields made both ready outputs un
    * - ``make gate-synth``, current RTL
      - pass
      - pass
-     - 9 min 23 s (556 s for the two tests) beside a layout run
+     - 14 min 44 s (870 s for the two tests) beside other runs
    * - ``make gate-synth``, release RTL
      - pass
      - pass
@@ -746,10 +754,10 @@ offer even while its valid was low, so unknown fields made both ready outputs un
      - pass
      - pass
      - 9 min 26 s
-   * - ``make gate``, routed netlist of the eighth run (current RTL)
+   * - ``make gate``, routed netlist of the current RTL
      - pass
      - pass
-     - 14 min 40 s (7,711 ns of simulated time) beside a CI run
+     - 14 min 56 s (883 s for the two tests, 7,711 ns of simulated time) beside other runs
    * - ``make gate``, routed netlist of the sixth run (release RTL)
      - pass
      - pass

@@ -64,7 +64,7 @@ R beats go into a two-entry input queue. RREADY is high whenever the queue has r
 
 The second rule exists because the line buffer write of that merge happens in this cycle, and the beat reads m's row in the same cycle. T3 cannot merge into m in the cycle of the take, because m is already closed then, so the take depends on registers only.
 
-The taken beat releases m at once. ``o_freed[m]`` pulses, and the lowest free fill slot takes m's line, way, partition, strobe mask, read trackers and the beat's error flag in the same cycle. From the next cycle m is free and the slot is valid in ``o_fill_status``, so a lookup of the line finds the slot instead. The line buffer row is read in the cycle of the take, and one cycle later we form the merged line (the memory data under the inverse of m's strobe mask and the written bytes under the mask) and load it into the slot, which then starts its jobs. A new allocation of m writes the line buffer at the earliest two cycles after the take, after that read. An entry is therefore held for the memory latency plus at least three cycles: the R input queue, the cycle in which it shows free before T3 can allocate it, and the AR register. With the 102-cycle memory of ``test_perf.test_streaming_misses`` the slice streams 0.4553 lines per cycle (``make test``), short of the 0.4706 required. In that test three of four freed entries are allocated in the cycle after their release, and the fourth five cycles after it, because the waiting reads reach T3 in groups of four between the tag writes of their allocations. The Known issues page, under Missed targets, gives the bound this sets.
+The taken beat releases m at once. ``o_freed[m]`` pulses, and the lowest free fill slot takes m's line, way, partition, strobe mask, read trackers and the beat's error flag in the same cycle. From the next cycle m is free and the slot is valid in ``o_fill_status``, so a lookup of the line finds the slot instead. The line buffer row is read in the cycle of the take, and one cycle later we form the merged line (the memory data under the inverse of m's strobe mask and the written bytes under the mask) and load it into the slot, which then starts its jobs. A new allocation of m writes the line buffer at the earliest two cycles after the take, after that read. An entry is therefore held for the memory latency plus at least three cycles: the R input queue, the cycle in which it shows free before T3 can allocate it, and the AR register. With the 102-cycle memory of ``test_perf.test_streaming_misses`` the slice streams 0.4528 lines per cycle over whole entry lives once every entry is in use (``make test``), short of the 0.4706 required. In that test an entry is used again after 105 cycles three times in four and after 109 cycles once, 106 on average. Three of four freed entries are allocated in the cycle after their release, and the fourth five cycles after it, because the waiting reads reach T3 in groups of four between the tag writes of their allocations. The Known issues page, under Missed targets, gives the bound this sets.
 
 Here is an example without back-pressure, with the ALLOC of entry 5 in cycle 10 and a memory latency of 100 cycles:
 
