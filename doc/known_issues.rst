@@ -3,8 +3,9 @@ Known issues
 
 Every missed target, failing test, missing feature and known weakness of this release stands here
 with its reason. Figures name the make target that measured them. The top-level tests that fail for
-a reason below are listed in ``dv/tests/known_failures.txt``. They run in every ``make test`` and
-are reported as known failures, apart from the closing count.
+a reason below are listed in ``dv/tests/known_failures.txt``, each with the failure message it
+gives. They run in every ``make test`` and are reported as known failures, apart from the closing
+count. A listed test that fails with another message fails the run.
 
 Missed targets
 --------------
@@ -18,9 +19,10 @@ Missed targets
      - reason
    * - Streaming misses with a 102-cycle memory (``test_perf.test_streaming_misses``, default and
        lean builds)
-     - 0.4553 lines per cycle against 0.4706 (12.8 GB/s at 425 MHz). An ARID, and so its MSHR, is
-       used again every 106 cycles on average and never sooner than 105, of which 102 pass
-       between AR and fill beat. ``make test``
+     - 0.4528 lines per cycle against 0.4706 (12.8 GB/s at 425 MHz), over whole MSHR lives once
+       every MSHR is in use. An ARID, and so its MSHR, is used again after 105 cycles three times in
+       four and after 109 cycles once, 106 on average, of which 102 pass between AR and fill beat.
+       ``make test``
      - 0.4706 lines per cycle from 48 MSHRs needs each MSHR back in use 102 cycles after its
        allocation, which is the memory latency alone, and 48/102 gives 0.47059, just under the
        0.4706 that the test asks for. An MSHR is held at least three cycles beyond the latency.
@@ -31,26 +33,30 @@ Missed targets
        groups of four between the tag writes of their allocations. Showing the MSHR free in the
        cycle of its take removes that cycle and the groups, but the versions tried added failing
        paths through T3 in synthesis, so the RTL does not do it. Even then 48/104 is the most
-       that a registered R input and AR output allow. Two rounds of changes took the rate from
-       0.439 to 0.455.
+       that a registered R input and AR output allow.
    * - Setup timing at 425 MHz, slow corner
-     - Release RTL: worst slack -144 ps at full size (total -1,498 ps over 21 endpoints, layout
-       estimate +13 ps), ``make synth``, and -151 ps at the layout size (total -1,720 ps over 20
-       endpoints, layout estimate +19 ps), ``make synth-small``.
-     - Five rounds of restructuring took the full-size worst slack from -423 ps to -120 ps. The
-       fifth removed the two families that then led: a new read's head bit in the read tracker
-       is now decided from registers and corrected a cycle later, and the ingress takes its
-       partition requests from a registered copy of each entry's eligible bit, with no cycle
-       added (hit latency 9 cycles, 1.0 requests per cycle, streaming 0.4553 lines per cycle,
-       ``make test``). The WBB now prepares its next free entry a cycle ahead, but the path that
-       remains runs from the MSHR file's T3 command register (at full size) or allocation flag
-       (at the layout size) into that preparation, ``u_wbb.u_entries.free_index_r``, at -144 ps
-       and -151 ps over 20 endpoints, with one more path into the MSHR file's AR queue count at
-       -80 ps at full size. Every other unit meets timing at both sizes. The slack of the timing
-       report moves by up to 200 ps between builds of nearly identical RTL, because the tool
-       trades spare time for area against its own estimate of the layout, and a build at higher
-       effort with buffer trees from eight loads gave -183 ps and -118 ps, so the slice keeps the
-       default. The Synthesis document has the figures per unit.
+     - Current RTL: worst slack -72 ps at full size (total -911 ps over 48 endpoints, layout
+       estimate +38 ps), ``make synth``, and -57 ps at the layout size (total -270 ps over 11
+       endpoints, layout estimate +3 ps), ``make synth-small``.
+     - Five rounds of restructuring took the full-size worst slack from -423 ps to -120 ps at
+       release 1.0. The fifth removed the two families that then led: a new read's head bit in
+       the read tracker is decided from registers and corrected a cycle later, and the ingress
+       takes its partition requests from a registered copy of each entry's eligible bit, with no
+       cycle added (hit latency 9 cycles, 1.0 requests per cycle, ``make test``). The WBB
+       prepares its next free entry a cycle ahead, but the path from the MSHR file's T3 command
+       register (at full size) or allocation flag (at the layout size) into that preparation,
+       ``u_wbb.u_entries.free_index_r``, still misses, by 72 ps over 12 endpoints and by 57 ps
+       over 9. At full size three more families miss: the T4 state write enable into the
+       maintenance op's partition counts (``u_maint.counts_r``) by 37 ps over 32 endpoints, the
+       T3 command register into the MSHR file's AR queue count by 42 ps at one endpoint, and the
+       APB address into the register read data (``u_regs.prdata_r``) by 20 ps over 3 endpoints.
+       At the layout size the read tracker's bypass head into the buffer read stage of the
+       responses (``u_responses.inflight_r``) misses by 12 ps at 2 endpoints. Every other unit
+       meets timing at both sizes. The slack of the timing report moves by up to 200 ps between
+       builds of nearly identical RTL, because the tool trades spare time for area against its
+       own estimate of the layout. On an earlier RTL a build at higher effort with buffer trees
+       from eight loads gave -183 ps and -118 ps, so the slice keeps the default. The Synthesis
+       document has the figures per unit.
 
 Features not complete
 ---------------------
@@ -63,9 +69,10 @@ Features not complete
      - state
    * - Layout (``make pnr``)
      - Only the layout size (256 sets, 16 MSHRs) goes through place and route. On the current
-       RTL it closes with no router DRC violation, no unrouted net, setup +473 ps at WC and hold
-       +13 ps at WC and +14 ps at BC (``make pnr``, 17 minutes on four threads), after hold is
-       repaired to a margin of 20 ps. At a margin of 0 the run ended at -3 ps of hold at WC. Its
+       RTL it closes with no router DRC violation, no unrouted net, setup +416 ps at WC and hold
+       +25 ps at WC and +17 ps at BC (``make pnr``, 29 minutes on four threads beside other
+       runs), after hold is repaired to a margin of 20 ps. At a margin of 0, a run on an earlier
+       RTL ended at -3 ps of hold at WC. Its
        routed netlist is proved equal to the RTL (``make equivalence``) and passes both
        gate-level tests (``make gate``). The full size, with 377 macros, has not been laid out.
 
@@ -95,8 +102,12 @@ Verification gaps
   accepted after the write's access phase, or after a read has shown the partition on its minimum,
   and otherwise only that each outcome fits one of the two orders.
 - The isolation target is measured on the 256-set build (``make isolation``), because four slice
-  capacities at full size take over half an hour in the simulator. Its MSHR wait is taken from the
-  upstream AR to the downstream AR, an upper bound on the specified wait.
+  capacities at full size take over half an hour in the simulator. The victim's wait for an MSHR
+  is not measured, since no port or register shows it. The test times instead each cold victim
+  miss from its upstream AR handshake to its downstream AR, less the smallest such time without
+  the aggressor. That time holds the MSHR wait and also any queueing in ingress, the tag pipeline
+  and the downstream AR queue, so its 99th percentile bounds the specified wait from above, and a
+  figure over 8 cycles does not show that the target is missed.
 - The maintenance walk has no specified rate, so its tests only bound completion generously
   (16 cycles a set plus a margin).
 - The walk tests (``test_walk``) hold MAINT_VISITS to its specified bound exactly, but their time
@@ -111,11 +122,10 @@ Verification gaps
   idle machine or on 2 cores.
 - The random soak (``test_soak``) cannot see when the maintenance walk visits a set, so its
   cover points for requests meeting the walk rest on an even spread of the run over the sets. It
-  checks no partition counters, no minimum occupancy and no prefetch feedback, and it checks
-  only that every full-line write to memory carried a value its line once held, not the order of
-  the writes to one line. The specification gives no bound from a fill to its R beats, so the
-  soak's bound of 256 cycles with RREADY high is its own. With mutant m31, which breaks the tag
-  pipeline's path for maintenance ops, only RTL assertions fail the soak and its own checks pass.
+  checks no partition counters, no minimum occupancy and no prefetch feedback. The
+  specification gives no bound from a fill to its R beats, so the soak's bound of 256 cycles with
+  RREADY high is its own. With mutant m31, which breaks the tag pipeline's path for maintenance
+  ops, only RTL assertions fail the soak and its own checks pass.
 - The protocol models leave out error fills, maintenance, partitions beyond a requester with no
   allocatable way, replacement, and more than one set or bank.
 
@@ -156,7 +166,7 @@ Design weaknesses
   drives three entries of one line at the slice's ports.
 - The maintenance engine keeps one op in flight, so a walk takes at least five cycles a set, about
   10,000 cycles for the whole slice at full size.
-- The layout times the ports from the earliest flop clock pin of the slice (411 ps after the clock
+- The layout times the ports from the earliest flop clock pin of the slice (361.6 ps after the clock
   root in the last ``make pnr``), not from the ideal clock. This is a budget for the tile: a neighbour that
   the tile's clock tree reaches earlier loses the difference in hold margin on the inputs and in
   setup margin on the outputs. Timed from the ideal clock, every input path missed hold by the

@@ -657,8 +657,8 @@ The target fails when any of these holds:
 
 * lines or branches of ``rtl/`` in total are below 90%
 * a bin of a test plan cover point (``dv/tests/crl_cov.py``) is empty and not excluded
-* a top-level run failed, unless its test is listed in ``dv/tests/known_failures.txt``, which
-  the testbench summary reads in the same way for ``make test``
+* a top-level run failed, unless its test is listed in ``dv/tests/known_failures.txt`` and failed
+  with the message listed there, which the testbench summary checks in the same way for ``make test``
 * a run left no coverage data or no cover point data, an exclusion matches nothing, or the
   tracefile holds a line that the script cannot read
 
@@ -717,8 +717,9 @@ from the ports of a correct design, and points that Verilator does not count alt
        67,716 times but reads zero. The join and stash tests check the owner these arms return.
 
 A bin can also be excluded only while the tests that fill it fail, written as
-``bin POINT=BIN while TEST...``. The script fails when a named test is no longer listed in
-``dv/tests/known_failures.txt``, and, like any other exclusion, when the bin is no longer empty.
+``bin POINT=BIN while TEST...``. The script fails when a named test no longer fails with the
+message listed for it in ``dv/tests/known_failures.txt``, and, like any other exclusion, when the
+bin is no longer empty.
 Every such exclusion holds a bin that only a maintenance command can fill, and goes once commands
 complete.
 
@@ -929,6 +930,16 @@ touched must then be gone from the cache (or kept, for a clean), and lines out o
      - A read and a write held valid from the first cycle after reset, and from the first cycle
        after the init walk, accepted exactly when the channel becomes ready. ARREADY and AWREADY
        must rise in the same cycle, within three cycles of the walk's length.
+   * - ``test_reset.test_reset_first_cycle_*``
+     - One test each for upstream R, upstream B, downstream AR, the write-back's AW and W, the
+       interrupt and the throttle strobe (not in the lean build, which has no feedback): the
+       output is held high behind a low ready, the reset falls with the peer's ready raised, and
+       every valid and ready must be low in that first reset cycle, with no transfer on the edge
+       that samples the reset and memory unchanged after the walk
+   * - ``test_reset.test_one_cycle_reset_with_reads_outstanding``
+     - Resets of exactly one cycle with 24 or more reads outstanding (waiting for fills, or with
+       R stalled) and with writes waiting, each followed by 400 random requests checked against
+       the model rebuilt from memory at the reset, and a flush compared with the model's image
 
 ``test_reset`` runs on the default, lean and small builds. Its walk length is SETS cycles, or 2,048
 cycles in the small build, whose predictor clears its counters eight a cycle. ``test_smoke`` takes
@@ -945,7 +956,8 @@ Every downstream AR and AW carries a partition in AxUSER (see the interface spec
 Ports). The serial tests (``test_serial``) compare it with the reference model, which gives every
 memory read the partition of its MSHR and every write the owner of its line, or the partition of
 the writer for a noalloc write and the bytes of a failed fill. The partition of a request is the
-one it would allocate in, so a stash write carries STASH_PART and a join build the join partition.
+one it would allocate in, so a join build carries the join partition and any other stash write
+STASH_PART.
 A merge keeps the partition of the
 request that allocated the MSHR, so a prefetch promoted by a demand read still reads memory with
 the prefetch's partition. ``test_promoted_prefetch_partition`` holds ARREADY low so that a write
@@ -1034,9 +1046,10 @@ value it returned. A read may get SLVERR only if a fill of its line failed after
      - Every AR and AW carries a partition that one of the requests that may have caused it gives
        (see Downstream partition)
    * - MSHR retirement
-     - The first R beat of a read that merged into an MSHR comes within 256 cycles with RREADY
-       high of its fill beat and of the R beat of the read ahead of it on its ID. A read counts as
-       merged when it was accepted after the MSHR's AR, with no write of its line in between.
+     - The first R beat of a read that a fill served comes within 256 cycles with RREADY high of
+       that fill beat and of the R beat of the read ahead of it on its ID. A fill serves a read when
+       it is the last fill of the line before the read's R beat and the read entered the table
+       before it, whether ahead of the fill's AR or after it.
    * - Maintenance
      - DONE within 16 cycles a set plus 20,000 cycles, MAINT_STATUS as the model says after DONE is
        cleared, and for a clean or flush memory holds a value that each line surely in scope had
@@ -1051,12 +1064,19 @@ value it returned. A read may get SLVERR only if a fill of its line failed after
      - Zero in all 16 partitions
 
 The specification gives no cycle figure from a fill to the R beats it serves, so the bound of the
-MSHR retirement check is the soak's own. The worst wait of a run is recorded in its
-measurements. A read behind a write of its line is left out, because the write may wait for
-the fill and then for a WBB entry. Seed 1005 on the small build met that case while a clean ran,
-with a read answered 276 cycles after the fill, behind a full-line write of its line accepted
-eight cycles before it. No partition's minimum occupancy is checked, because maintenance and
-failed fills lower the occupancy of any partition.
+MSHR retirement check is the soak's own. The worst wait of a run is recorded in its measurements.
+The ports do not show which request allocated an MSHR, so a read that entered ahead of the fill's
+AR counts as primary and one that entered after it as merged. The log of a run gives the number of
+each that was checked, and a run in which either number is zero fails. A read is left out when a
+write of its line may have entered ahead of it while the fill was pending, because that write waits
+for the fill and then perhaps for a WBB entry, and the read waits behind it (see the interface
+specification, Where requests meet). The allocating request entered before the AR and after every
+demand read of the line answered before the fill beat, since such a read would otherwise have
+merged. A write with strobes set therefore counts when a read, prefetch or partial write of the
+line entered after that demand read, before both the AR and the write. A partial write that
+allocated the MSHR itself holds nothing back, so it does not count on its own. No partition's
+minimum occupancy is checked, because maintenance and failed fills lower the occupancy of any
+partition.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1087,7 +1107,8 @@ file ``dv/tests/cases/soak-BUILD-NAME.txt`` holds the seed and the knobs of a ru
 fault, one ``name value`` pair a line (the knobs are listed in ``KNOBS`` of the test), and
 ``make test`` runs every case file on its build. A run that fails only on an RTL assertion, and so
 only in the simulator's exit status, is listed in ``dv/tests/known_failures.txt`` by its run name
-alone (``default/soak-1001`` for seed 1001 on the default build). With ``CRL_SOAK_TRACE=1`` a run
+alone (``default/soak-1001`` for seed 1001 on the default build), with a pattern that a line of its
+``sim.log`` must hold. With ``CRL_SOAK_TRACE=1`` a run
 writes every accepted request and register write, with its cycle, to ``soak_trace.txt`` in its run
 folder.
 

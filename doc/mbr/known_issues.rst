@@ -76,10 +76,11 @@ Design weaknesses
      - A burst that enters its error slot in the cycle in which software clears ERR_STATUS.ERROR is
        counted in ERR_COUNT but not recorded, as the register page says.
    * - Synthesis margin
-     - ``make synth-mbr`` meets 425 MHz with 18 ps to spare. The margin of the timing report moved
+     - ``make synth-mbr`` meets 425 MHz with 59 ps to spare. The margin of the timing report moved
        by up to 200 ps between builds of nearly identical RTL at the default settings, so the
        regulator is synthesized at a higher effort with buffer trees on nets of eight loads or
-       more. The layout has over 500 ps of setup margin (``make pnr-mbr``).
+       more. Even so, ANDing the credit outputs and the interrupt with the reset input moved the
+       worst path to -36 ps in the APB read mux, which then had to be restructured. The layout has over 500 ps of setup margin (``make pnr-mbr``).
    * - Repeated queue logic
      - ``crl_mbr_read_queues`` and ``crl_mbr_write_queues`` repeat their skid register, same-ID
        links, heads, credits and the assertions on them. One address-queue module would serve

@@ -30,8 +30,8 @@ Tests
 
 ``make test`` runs every module below on the simulator, the random test on four seeds, the model's
 own unit tests and the two unit testbenches. ``make coverage`` runs the same modules under
-Verilator. In the last ``.ci/run`` all 32 tests passed on both, and coverage of ``rtl/mbr`` was
-100.0% of lines (711 of 711) and 99.5% of branch arms (221 of 222), with every cover-point bin
+Verilator. In the last ``.ci/run`` all 40 tests passed on both, and coverage of ``rtl/mbr`` was
+100.0% of lines (731 of 731) and 99.5% of branch arms (220 of 221), with every cover-point bin
 hit. The arm missed is the write of the W order list's tail while the list is full, which needs
 every write entry waiting for its beat.
 

@@ -32,8 +32,10 @@ all on one clock at a target of 425 MHz in ASAP7.
 
 This is release 1.0 of the slice. Every feature below is in the RTL and tested at the top level, and
 the VERSION register reads 0x0001_0000. Since the release, the slice carries the partition of every
-downstream request on ARUSER and AWUSER for the memory-bandwidth regulator, and its timing work,
-the split of the WBB and the register file, and the figures below are newer than the release.
+downstream request on ARUSER and AWUSER for the memory-bandwidth regulator and holds RVALID,
+the downstream AWVALID and WVALID, the throttle strobe and the interrupt low from the first cycle of
+reset. Its timing work, the split of the WBB and the register file, and the figures below are newer
+than the release.
 The streaming-miss rate and setup timing at 425 MHz miss their targets. These misses, the
 verification gaps and the known design weaknesses are listed in the Known issues document.
 
@@ -75,17 +77,17 @@ verification gaps and the known design weaknesses are listed in the Known issues
 |---|---|---|---|
 | requests accepted per cycle, all hits at random addresses, no backpressure | at least 0.85 | 1.0 | `make test` |
 | unloaded read-hit latency, AR handshake to RVALID | at most 10 cycles | 9 cycles | `make test` |
-| streaming misses with a 102-cycle memory | 0.4706 lines per cycle (12.8 GB/s) | 0.4553 lines per cycle, MSHR reused every 106 cycles (missed) | `make test` |
+| streaming misses with a 102-cycle memory | 0.4706 lines per cycle (12.8 GB/s) | 0.4528 lines per cycle, each MSHR used again after 105 or 109 cycles, 106 on average (missed) | `make test` |
 | victim hit-rate drop under a streaming aggressor (256-set build) | at most 2 points | 0.0 points | `make isolation` |
-| victim MSHR wait, 99th percentile (256-set build) | at most 8 cycles | 8 cycles | `make isolation` |
+| victim's wait for an MSHR, 99th percentile, bounded from above by its miss time from upstream to downstream AR less the unloaded time (256-set build) | at most 8 cycles | at most 8 cycles (AR to AR 8 cycles above unloaded) | `make isolation` |
 | prefetch level of a low-accuracy core | minimum within two intervals | minimum 1.41 intervals after the accuracy fell | `make test` |
-| worst setup slack at 425 MHz, full size, slow corner | 0 ps or better | -144 ps, total -1,498 ps over 21 endpoints (missed) | `make synth` |
-| worst setup slack at 425 MHz, layout size, slow corner | 0 ps or better | -151 ps, total -1,720 ps over 20 endpoints (missed) | `make synth-small` |
-| layout at the layout size: routed, no DRC fault, setup and hold met at both corners | all met | met: 0 router DRC violations, 0 unrouted nets, setup +473 ps (WC), hold +13 ps (WC) and +14 ps (BC); 16 min 55 s on 4 threads | `make pnr` |
-| routed netlist of the layout size equal to the RTL | proved | equivalent, 3 min 32 s | `make equivalence` |
-| routed netlist from unknown values: outputs known after reset, traffic test | pass | pass, 14 min 40 s | `make gate` |
-| synthesized netlist of the layout size equal to the RTL | proved | equivalent, 3 min 5 s | `make equivalence` with `EQUIV_NETLIST` set to the `make synth-small` netlist |
-| synthesized netlist from unknown values: outputs known after reset, traffic test | pass | pass, 9 min 23 s | `make gate-synth` |
+| worst setup slack at 425 MHz, full size, slow corner | 0 ps or better | -72 ps, total -911 ps over 48 endpoints (missed) | `make synth` |
+| worst setup slack at 425 MHz, layout size, slow corner | 0 ps or better | -57 ps, total -270 ps over 11 endpoints (missed) | `make synth-small` |
+| layout at the layout size: routed, no DRC fault, setup and hold met at both corners | all met | met: 0 router DRC violations, 0 unrouted nets, setup +416 ps (WC), hold +25 ps (WC) and +17 ps (BC); 29 min 0 s on 4 threads beside other runs | `make pnr` |
+| routed netlist of the layout size equal to the RTL | proved | equivalent, 6 min 16 s | `make equivalence` |
+| routed netlist from unknown values: outputs known after reset, traffic test | pass | pass, 14 min 56 s | `make gate` |
+| synthesized netlist of the layout size equal to the RTL | proved | equivalent, 4 min 24 s | `make equivalence` with `EQUIV_NETLIST` set to the `make synth-small` netlist |
+| synthesized netlist from unknown values: outputs known after reset, traffic test | pass | pass, 14 min 44 s | `make gate-synth` |
 | line and branch coverage | at least 90% | 99.6% of lines, 99.1% of branch arms, every cover-point bin hit or excluded | `make coverage` |
 | mutants killed or proved equivalent, at most two waived | all | 39 live rows: 37 killed, 2 proved equivalent, none waived | `make mutants-ci` |
 | CI run on a clean clone, both blocks | under 45 minutes | 34 min 7 s (2,047 s) on 8 cores, beside a gate-level run | `.ci/run` |
@@ -169,16 +171,19 @@ its own Known issues document (`doc/mbr/known_issues.rst`).
 | a partition with MIN_RATE 0.5 and demand, aggressors flooding both channels, controller taking 0.94 beats per cycle mixed, PORT_RATE 0.94 | at least 0.5 x 0.99 beats per cycle over 20,000 cycles | 0.5007 beats per cycle | `make test` |
 | requests of other ID hashes delayed by an error burst | none | none of 48 | `make test` |
 | reads of a partition at MIN_RATE 0.5 beside a partition writing at full demand, controller alternating between reads and writes at 0.94 beats per cycle | at least 0.5 x 0.99 beats per cycle | 0.4999 beats per cycle | `make test` |
-| worst setup slack at 425 MHz, slow corner | 0 ps or better | +35 ps, no failing endpoint | `make synth-mbr` |
-| layout: routed, no DRC fault, setup and hold met at both corners | all met | met: 0 router DRC violations, 0 unrouted nets, setup +501 ps (WC), hold +26 ps (BC) and +31 ps (WC); 248 s on 4 threads | `make pnr-mbr` |
-| routed netlist equal to the RTL | proved | equivalent, 43 s | `make equivalence-mbr` |
+| worst setup slack at 425 MHz, slow corner | 0 ps or better | +59 ps, no failing endpoint | `make synth-mbr` |
+| layout: routed, no DRC fault, setup and hold met at both corners | all met | met: 0 router DRC violations, 0 unrouted nets, setup +507 ps (WC), hold +29 ps (BC) and +39 ps (WC); 445 s on 4 threads beside other runs | `make pnr-mbr` |
+| routed netlist equal to the RTL | proved | equivalent, 73 s | `make equivalence-mbr` |
+| synthesized netlist equal to the RTL | proved | equivalent, 45 s | `make equivalence-mbr` with `MBR_EQUIV_NETLIST` set to the `make synth-mbr` netlist |
 | routed netlist from unknown values: outputs known after reset, traffic test | pass | pass | `make gate-mbr` |
 | synthesized netlist from unknown values | pass | pass | `make gate-mbr-synth` |
 | line and branch coverage | at least 90% | 100.0% of lines, 99.5% of branch arms, every cover-point bin hit | `make coverage` |
 | mutants killed or proved equivalent | all | 15 live rows: 14 killed, 1 proved equivalent, none waived | `make mutants-ci` |
 
 The regulator is laid out whole at its shipped size, from `syn/mbr_config.mk` and
-`syn/crl_mbr.sdc`. The figures are from the release RTL.
+`syn/crl_mbr.sdc`. Since the release its credit pulses and interrupt are held low from the first
+cycle of reset and its APB read mux picks each register's partition before the register, and the
+figures are from this RTL.
 
 ## Using the repository
 
