@@ -58,6 +58,17 @@ Missed targets
        from eight loads gave -183 ps and -118 ps, so the slice keeps the default. The Synthesis
        document has the figures per unit.
 
+   * - CI run time, both blocks (``.ci/run``)
+     - 49 minutes 30 seconds (2,970 s) on 8 cores with nothing else running, against about half an
+       hour. ``.ci/run``
+     - The steps take 22,131 s of CPU time together (mutants 9,833 s, coverage 5,878 s, tests
+       4,752 s, proofs 1,635 s), which is 46 minutes on 8 cores even if perfectly packed. Every
+       top-level test runs on the simulator in ``make test`` and again under Verilator in
+       ``make coverage``, because the simulator counts no coverage, and the CI mutants build a
+       Verilator model of a unit testbench for each unit row. Nothing was taken out to meet the
+       aim, because each step is a check that the requirements ask for. The run has not been timed
+       on 2 cores.
+
 Features not complete
 ---------------------
 
@@ -117,9 +128,6 @@ Verification gaps
   is checked only on lines that no request evicts (WK-2 and MR-4). Against the walk without its
   WBB claim, MR-4 failed on that limit but its walk still finished within the budget, so no test
   shows requests taking every freed entry from the walk.
-- ``.ci/run`` on a clean clone of the current main, with both blocks, passed in 34 minutes
-  7 seconds (2,047 s) on 8 cores beside a layout and a gate-level run. It has not been timed on an
-  idle machine or on 2 cores.
 - The random soak (``test_soak``) cannot see when the maintenance walk visits a set, so its
   cover points for requests meeting the walk rest on an even spread of the run over the sets. It
   checks no partition counters, no minimum occupancy and no prefetch feedback. The

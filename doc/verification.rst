@@ -1192,13 +1192,8 @@ Run time
 ~~~~~~~~
 
 The last ``.ci/run``, on a clean clone of main with both blocks and an empty HOME, passed in
-34 minutes 7 seconds (2,047 s) on 8 cores, beside a layout, an equivalence check and a gate-level
-run of the slice. Its closing table gave coverage 1,995 s (3,186 s CPU), test 1,697 s (2,722 s),
-mutants-ci 2,023 s (6,279 s), formal 931 s (1,273 s), lint 18 s (25 s) and elab 3 s (2 s). The
-full ``.ci/run`` of the slice's release, on a clean clone with an empty HOME, passed in 28 minutes
-25 seconds (1,705 s) on 8 cores with nothing else running. A run of the same RTL beside a layout
-run, an equivalence check and a gate-level run took 31 minutes 55 seconds, and the run before
-the new walk and reset tests 17 minutes 58 seconds. The closing table of the release run gave:
+49 minutes 30 seconds (2,970 s) on 8 cores with nothing else running, which misses the half hour
+that CI aims at (see the known issues). Its closing table gave:
 
 .. list-table::
    :header-rows: 1
@@ -1208,34 +1203,32 @@ the new walk and reset tests 17 minutes 58 seconds. The closing table of the rel
      - Wall time (s)
      - CPU time (s)
    * - ``coverage``
-     - 1,685
-     - 3,762
+     - 2,937
+     - 5,878
    * - ``test``
-     - 1,457
-     - 2,857
+     - 2,550
+     - 4,752
    * - ``mutants-ci``
-     - 1,183
-     - 4,645
+     - 2,794
+     - 9,833
    * - ``formal``
-     - 218
-     - 416
+     - 1,246
+     - 1,635
    * - ``lint``
-     - 12
-     - 17
+     - 14
+     - 29
    * - ``elab``
-     - 1
      - 2
+     - 4
    * - ``.ci/run`` in all
-     - 1,705
-     - 11,716
+     - 2,970
+     - 22,131
 
-An earlier run of the same script, before ``test_maint`` was split and the steps were run side
-by side, took 44 minutes while other jobs held about three quarters of the machine.
+The slice's release run, before the regulator was added, took 28 minutes 25 seconds (1,705 s,
+11,716 s of CPU time).
 
-The CPU time is the better guide on a shared machine. By estimate, its 195 minutes would come to
-about an hour and a half of wall time on 2 cores, plus the package install, because
-the longest single runs take only a few minutes of CPU time. The mutants take the largest share, much
-of it in the Verilator builds of a unit testbench for every unit row. Right after the earlier run, with the load
-average between 4 and 16, the simulator suite alone (``make -C dv test``) took 3.6 minutes of wall
-time and 12 minutes of CPU time, where it had taken 10 minutes before ``test_maint`` was split. A
-new step, such as a soak, is added to ``CI_STEPS`` in the top makefile and shares the same slots.
+The CPU time is the better guide on a shared machine. Its 369 minutes would come to about three
+hours of wall time on 2 cores, plus the package install, because the longest single runs take
+only a few minutes of CPU time. The mutants take the largest share, much of it in the Verilator
+builds of a unit testbench for every unit row. A new step, such as a soak, is added to
+``CI_STEPS`` in the top makefile and shares the same slots.

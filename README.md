@@ -36,7 +36,7 @@ downstream request on ARUSER and AWUSER for the memory-bandwidth regulator and h
 the downstream AWVALID and WVALID, the throttle strobe and the interrupt low from the first cycle of
 reset. Its timing work, the split of the WBB and the register file, and the figures below are newer
 than the release.
-The streaming-miss rate and setup timing at 425 MHz miss their targets. These misses, the
+The streaming-miss rate, setup timing at 425 MHz and the CI run time miss their targets. These misses, the
 verification gaps and the known design weaknesses are listed in the Known issues document.
 
 ## Features
@@ -90,7 +90,7 @@ verification gaps and the known design weaknesses are listed in the Known issues
 | synthesized netlist from unknown values: outputs known after reset, traffic test | pass | pass, 14 min 44 s | `make gate-synth` |
 | line and branch coverage | at least 90% | 99.6% of lines, 99.1% of branch arms, every cover-point bin hit or excluded | `make coverage` |
 | mutants killed or proved equivalent, at most two waived | all | 39 live rows: 37 killed, 2 proved equivalent, none waived | `make mutants-ci` |
-| CI run on a clean clone, both blocks | under 45 minutes | 34 min 7 s (2,047 s) on 8 cores, beside a gate-level run | `.ci/run` |
+| CI run on a clean clone, both blocks | about half an hour | 49 min 30 s (2,970 s) on 8 cores, nothing else running (missed) | `.ci/run` |
 
 The layout runs the whole slice at the reduced size of 256 sets and 16 MSHRs with every feature in
 (about 340,000 cells after synthesis), from the same RTL, file lists and SDC as `make synth`,
